@@ -1,0 +1,479 @@
+`include "al1_assert.svh"
+
+module al1_top
+  import al1_pkg::*;
+#(
+  parameter int unsigned CacheBytes = al1_cfg_pkg::CacheBytes,
+  parameter int unsigned Ways = al1_cfg_pkg::Ways,
+  parameter int unsigned Banks = al1_cfg_pkg::Banks,
+  parameter int unsigned Mshrs = al1_cfg_pkg::Mshrs,
+  parameter int unsigned Waves = al1_cfg_pkg::Waves,
+  parameter int unsigned EpochW = al1_cfg_pkg::EpochW,
+  parameter int unsigned CmbEntries = al1_cfg_pkg::CmbEntries,
+  parameter int unsigned WcEntries = al1_cfg_pkg::WcEntries,
+  parameter int unsigned LinkBytes = al1_cfg_pkg::LinkBytes,
+  parameter int unsigned RspLines = al1_cfg_pkg::RspLines,
+  parameter int unsigned RetSlots = al1_cfg_pkg::RetSlots,
+  parameter int unsigned RetEntries = al1_cfg_pkg::RetEntries,
+  parameter int unsigned WriteTags = al1_cfg_pkg::WriteTags,
+  parameter int unsigned OutqDepth = al1_cfg_pkg::OutqDepth,
+  parameter int unsigned ReqCredits = al1_cfg_pkg::ReqCredits,
+  parameter int unsigned WdCredits = al1_cfg_pkg::WdCredits,
+  localparam int unsigned LinkBits = LinkBytes * 8
+) (
+  input  logic                 clk_i,
+  input  logic                 rst_ni,
+
+  // front side
+  input  logic                 req_valid_i,
+  output logic                 req_ready_o,
+  input  req_t                 req_i,
+
+  // load and returning atomic responses
+  output logic                 rsp_valid_o,
+  input  logic                 rsp_ready_i,
+  output rsp_t                 rsp_o,
+
+  // acquire completions
+  output logic                 acq_cpl_valid_o,
+  input  logic                 acq_cpl_ready_i,
+  output cpl_t                 acq_cpl_o,
+
+  // release completions
+  output logic                 rel_cpl_valid_o,
+  input  logic                 rel_cpl_ready_i,
+  output cpl_t                 rel_cpl_o,
+
+  // link request channel
+  output logic                 link_req_valid_o,
+  output link_req_t            link_req_o,
+  input  logic                 link_req_credit_i,
+
+  // link write-data channel
+  output logic                 link_wd_valid_o,
+  output logic [LinkBits-1:0]  link_wd_data_o,
+  output logic [LinkBytes-1:0] link_wd_mask_o,
+  output logic                 link_wd_last_o,
+  input  logic                 link_wd_credit_i,
+
+  // link response channel
+  input  logic                 link_rsp_valid_i,
+  input  link_rsp_t            link_rsp_i,
+  input  logic [LinkBits-1:0]  link_rsp_data_i,
+  output logic                 link_rsp_credit_o,
+
+  // register port
+  input  logic                 apb_psel_i,
+  input  logic                 apb_penable_i,
+  input  logic                 apb_pwrite_i,
+  input  logic [ApbAddrW-1:0]  apb_paddr_i,
+  input  logic [ApbDataW-1:0]  apb_pwdata_i,
+  output logic [ApbDataW-1:0]  apb_prdata_o,
+  output logic                 apb_pready_o,
+  output logic                 apb_pslverr_o,
+  output logic                 irq_o
+);
+
+  localparam int unsigned Sets = CacheBytes / LineBytes / Ways;
+  localparam int unsigned LineBeats = LineSlices / Banks;
+  localparam int unsigned LinkBeats = LineBytes / LinkBytes;
+
+  // resource reservation at A
+  logic mshr_avail;
+  logic a_mshr_take;
+  logic ret_avail;
+  logic a_ret_take;
+  wave_t a_ret_wave;
+  lane_mask_t a_ret_lanes;
+  ret_idx_t a_ret_entry;
+  ret_idx_t a_ret_slot;
+  logic wc_avail;
+  logic a_wc_take;
+  logic outq_avail;
+  logic a_outq_take;
+  logic c_outq_done;
+  logic acq_avail;
+  logic a_acq_take;
+  logic [MaxWaves-1:0] rel_full;
+  logic a_rel_take;
+  wave_t a_rel_wave;
+
+  // internal work entering A
+  logic fill_valid;
+  logic fill_ready;
+  fill_t fill;
+  logic [LinkIdxW-1:0] a_fill_index;
+  line_addr_t a_fill_line;
+  logic store_int_valid;
+  logic store_int_urgent;
+  logic store_int_ready;
+  int_req_t store_int;
+  logic sweep_valid;
+  logic sweep_urgent;
+  logic sweep_ready;
+  int_req_t sweep;
+
+  // stage broadcasts
+  logic t_valid;
+  pipe_op_t t_op;
+  logic c_valid;
+  pipe_op_t c_op;
+  line_data_t c_data;
+  logic c_hit;
+
+  // epochs
+  epoch_t cur_epoch;
+  epoch_t c_wave_epoch;
+  logic epoch_advance;
+  logic c_miss_tagged;
+
+  // miss handling at C
+  logic c_mshr_merge;
+  ret_idx_t c_merge_slot;
+  logic c_fill_open;
+  epoch_t c_fill_epoch;
+  ret_idx_t c_fill_slot;
+
+  // outbound queue pushes at C, flush first
+  logic c_push_flush_valid;
+  outq_entry_t c_push_flush;
+  logic c_push_read_valid;
+  outq_entry_t c_push_read;
+
+  // data banks and return path
+  data_op_t c_dop;
+  rsp_idx_t d_rsp_line;
+  line_data_t d_rsp_data;
+  logic d_rsp_free;
+  logic e_slot_valid;
+  ret_idx_t e_slot;
+  line_data_t e_slot_data;
+  logic e_slot_error;
+
+  // write data and tag events
+  logic [LinkIdxW-1:0] wd_index;
+  logic [LinkBeatW-1:0] wd_beat;
+  logic [LinkBits-1:0] wd_data;
+  logic [LinkBytes-1:0] wd_mask;
+  logic wd_done;
+  logic [LinkIdxW-1:0] wd_done_index;
+  logic sent_valid;
+  link_tag_t sent_tag;
+  outq_entry_t sent_entry;
+  logic ack_valid;
+  link_tag_t ack_tag;
+  logic ack_error;
+
+  // registers, events and errors
+  ctrl_t ctrl;
+  err_event_t pipe_err;
+  err_event_t link_err;
+  perf_event_t pipe_perf;
+  perf_event_t epoch_perf;
+  perf_event_t store_perf;
+  perf_event_t mshr_perf;
+  perf_event_t perf;
+
+  al1_tag_pipe #(
+    .Sets(Sets),
+    .Ways(Ways),
+    .Waves(Waves),
+    .EpochW(EpochW),
+    .LineBeats(LineBeats)
+  ) u_tag_pipe (
+    .clk_i,
+    .rst_ni,
+    .req_valid_i,
+    .req_ready_o,
+    .req_i,
+    .fill_valid_i(fill_valid),
+    .fill_ready_o(fill_ready),
+    .fill_i(fill),
+    .a_fill_index_o(a_fill_index),
+    .a_fill_line_i(a_fill_line),
+    .store_int_valid_i(store_int_valid),
+    .store_int_urgent_i(store_int_urgent),
+    .store_int_ready_o(store_int_ready),
+    .store_int_i(store_int),
+    .sweep_valid_i(sweep_valid),
+    .sweep_urgent_i(sweep_urgent),
+    .sweep_ready_o(sweep_ready),
+    .sweep_i(sweep),
+    .mshr_avail_i(mshr_avail),
+    .a_mshr_take_o(a_mshr_take),
+    .ret_avail_i(ret_avail),
+    .a_ret_take_o(a_ret_take),
+    .a_ret_wave_o(a_ret_wave),
+    .a_ret_lanes_o(a_ret_lanes),
+    .a_ret_entry_i(a_ret_entry),
+    .a_ret_slot_i(a_ret_slot),
+    .wc_avail_i(wc_avail),
+    .a_wc_take_o(a_wc_take),
+    .outq_avail_i(outq_avail),
+    .a_outq_take_o(a_outq_take),
+    .c_outq_done_o(c_outq_done),
+    .acq_avail_i(acq_avail),
+    .a_acq_take_o(a_acq_take),
+    .rel_full_i(rel_full),
+    .a_rel_take_o(a_rel_take),
+    .a_rel_wave_o(a_rel_wave),
+    .t_valid_o(t_valid),
+    .t_op_o(t_op),
+    .c_valid_o(c_valid),
+    .c_op_o(c_op),
+    .c_data_o(c_data),
+    .c_hit_o(c_hit),
+    .cur_epoch_i(cur_epoch),
+    .c_wave_epoch_i(c_wave_epoch),
+    .c_fill_open_i(c_fill_open),
+    .c_fill_epoch_i(c_fill_epoch),
+    .c_fill_slot_i(c_fill_slot),
+    .c_dop_o(c_dop),
+    .err_o(pipe_err),
+    .perf_o(pipe_perf)
+  );
+
+  al1_epoch_mgr #(
+    .Sets(Sets),
+    .Waves(Waves),
+    .EpochW(EpochW)
+  ) u_epoch_mgr (
+    .clk_i,
+    .rst_ni,
+    .acq_avail_o(acq_avail),
+    .a_acq_take_i(a_acq_take),
+    .c_valid_i(c_valid),
+    .c_op_i(c_op),
+    .c_miss_tagged_i(c_miss_tagged),
+    .cur_epoch_o(cur_epoch),
+    .c_wave_epoch_o(c_wave_epoch),
+    .advance_o(epoch_advance),
+    .sweep_valid_o(sweep_valid),
+    .sweep_urgent_o(sweep_urgent),
+    .sweep_ready_i(sweep_ready),
+    .sweep_o(sweep),
+    .ctrl_i(ctrl),
+    .acq_cpl_valid_o,
+    .acq_cpl_ready_i,
+    .acq_cpl_o,
+    .perf_o(epoch_perf)
+  );
+
+  al1_mshr #(
+    .Mshrs(Mshrs),
+    .Waves(Waves),
+    .EpochW(EpochW)
+  ) u_mshr (
+    .clk_i,
+    .rst_ni,
+    .avail_o(mshr_avail),
+    .a_take_i(a_mshr_take),
+    .a_fill_index_i(a_fill_index),
+    .a_fill_line_o(a_fill_line),
+    .t_valid_i(t_valid),
+    .t_op_i(t_op),
+    .c_valid_i(c_valid),
+    .c_op_i(c_op),
+    .c_hit_i(c_hit),
+    .cur_epoch_i(cur_epoch),
+    .c_wave_epoch_i(c_wave_epoch),
+    .advance_i(epoch_advance),
+    .c_merge_o(c_mshr_merge),
+    .c_merge_slot_o(c_merge_slot),
+    .c_miss_tagged_o(c_miss_tagged),
+    .c_fill_open_o(c_fill_open),
+    .c_fill_epoch_o(c_fill_epoch),
+    .c_fill_slot_o(c_fill_slot),
+    .c_push_valid_o(c_push_read_valid),
+    .c_push_o(c_push_read),
+    .perf_o(mshr_perf)
+  );
+
+  al1_data_banks #(
+    .Sets(Sets),
+    .Ways(Ways),
+    .Banks(Banks)
+  ) u_data_banks (
+    .clk_i,
+    .rst_ni,
+    .c_dop_i(c_dop),
+    .c_data_i(c_data),
+    .d_rsp_line_o(d_rsp_line),
+    .d_rsp_data_i(d_rsp_data),
+    .d_rsp_free_o(d_rsp_free),
+    .e_slot_valid_o(e_slot_valid),
+    .e_slot_o(e_slot),
+    .e_slot_data_o(e_slot_data),
+    .e_slot_error_o(e_slot_error)
+  );
+
+  al1_ret_path #(
+    .Waves(Waves),
+    .RetSlots(RetSlots),
+    .RetEntries(RetEntries),
+    .Banks(Banks)
+  ) u_ret_path (
+    .clk_i,
+    .rst_ni,
+    .avail_o(ret_avail),
+    .a_take_i(a_ret_take),
+    .a_wave_i(a_ret_wave),
+    .a_lanes_i(a_ret_lanes),
+    .a_entry_o(a_ret_entry),
+    .a_slot_o(a_ret_slot),
+    .c_valid_i(c_valid),
+    .c_op_i(c_op),
+    .c_merge_i(c_mshr_merge),
+    .c_merge_slot_i(c_merge_slot),
+    .e_slot_valid_i(e_slot_valid),
+    .e_slot_i(e_slot),
+    .e_slot_data_i(e_slot_data),
+    .e_slot_error_i(e_slot_error),
+    .rsp_valid_o,
+    .rsp_ready_i,
+    .rsp_o
+  );
+
+  al1_store_path #(
+    .Waves(Waves),
+    .LinkBeats(LinkBeats),
+    .WcEntries(WcEntries),
+    .WriteTags(WriteTags),
+    .LinkBytes(LinkBytes)
+  ) u_store_path (
+    .clk_i,
+    .rst_ni,
+    .avail_o(wc_avail),
+    .a_take_i(a_wc_take),
+    .rel_full_o(rel_full),
+    .a_rel_take_i(a_rel_take),
+    .a_rel_wave_i(a_rel_wave),
+    .t_valid_i(t_valid),
+    .t_op_i(t_op),
+    .c_valid_i(c_valid),
+    .c_op_i(c_op),
+    .c_data_i(c_data),
+    .c_hit_i(c_hit),
+    .c_push_valid_o(c_push_flush_valid),
+    .c_push_o(c_push_flush),
+    .int_valid_o(store_int_valid),
+    .int_urgent_o(store_int_urgent),
+    .int_ready_i(store_int_ready),
+    .int_o(store_int),
+    .wd_index_i(wd_index),
+    .wd_beat_i(wd_beat),
+    .wd_data_o(wd_data),
+    .wd_mask_o(wd_mask),
+    .wd_done_i(wd_done),
+    .wd_done_index_i(wd_done_index),
+    .sent_valid_i(sent_valid),
+    .sent_tag_i(sent_tag),
+    .sent_entry_i(sent_entry),
+    .ack_valid_i(ack_valid),
+    .ack_tag_i(ack_tag),
+    .ack_error_i(ack_error),
+    .ctrl_i(ctrl),
+    .rel_cpl_valid_o,
+    .rel_cpl_ready_i,
+    .rel_cpl_o,
+    .perf_o(store_perf)
+  );
+
+  al1_link #(
+    .Mshrs(Mshrs),
+    .LinkBytes(LinkBytes),
+    .RspLines(RspLines),
+    .WriteTags(WriteTags),
+    .OutqDepth(OutqDepth),
+    .ReqCredits(ReqCredits),
+    .WdCredits(WdCredits)
+  ) u_link (
+    .clk_i,
+    .rst_ni,
+    .outq_avail_o(outq_avail),
+    .a_outq_take_i(a_outq_take),
+    .c_outq_done_i(c_outq_done),
+    .c_push_flush_valid_i(c_push_flush_valid),
+    .c_push_flush_i(c_push_flush),
+    .c_push_read_valid_i(c_push_read_valid),
+    .c_push_read_i(c_push_read),
+    .wd_index_o(wd_index),
+    .wd_beat_o(wd_beat),
+    .wd_data_i(wd_data),
+    .wd_mask_i(wd_mask),
+    .wd_done_o(wd_done),
+    .wd_done_index_o(wd_done_index),
+    .sent_valid_o(sent_valid),
+    .sent_tag_o(sent_tag),
+    .sent_entry_o(sent_entry),
+    .ack_valid_o(ack_valid),
+    .ack_tag_o(ack_tag),
+    .ack_error_o(ack_error),
+    .fill_valid_o(fill_valid),
+    .fill_ready_i(fill_ready),
+    .fill_o(fill),
+    .d_rsp_line_i(d_rsp_line),
+    .d_rsp_data_o(d_rsp_data),
+    .d_rsp_free_i(d_rsp_free),
+    .link_req_valid_o,
+    .link_req_o,
+    .link_req_credit_i,
+    .link_wd_valid_o,
+    .link_wd_data_o,
+    .link_wd_mask_o,
+    .link_wd_last_o,
+    .link_wd_credit_i,
+    .link_rsp_valid_i,
+    .link_rsp_i,
+    .link_rsp_data_i,
+    .link_rsp_credit_o,
+    .err_o(link_err)
+  );
+
+  // counted events
+  always_comb begin
+    perf = pipe_perf | epoch_perf | store_perf | mshr_perf;
+  end
+
+  al1_regs #(
+    .CacheBytes(CacheBytes),
+    .Ways(Ways),
+    .Banks(Banks),
+    .Mshrs(Mshrs),
+    .Waves(Waves),
+    .EpochW(EpochW),
+    .CmbEntries(CmbEntries),
+    .WcEntries(WcEntries),
+    .LinkBytes(LinkBytes)
+  ) u_regs (
+    .clk_i,
+    .rst_ni,
+    .apb_psel_i,
+    .apb_penable_i,
+    .apb_pwrite_i,
+    .apb_paddr_i,
+    .apb_pwdata_i,
+    .apb_prdata_o,
+    .apb_pready_o,
+    .apb_pslverr_o,
+    .pipe_err_i(pipe_err),
+    .link_err_i(link_err),
+    .perf_i(perf),
+    .ctrl_o(ctrl),
+    .irq_o
+  );
+
+  `AL1_ASSERT_INIT(SetsPowerOfTwo, (Sets & (Sets - 1)) == 0 && Sets <= MaxSets)
+  `AL1_ASSERT_INIT(WaysInRange, Ways >= 2 && Ways <= MaxWays)
+  `AL1_ASSERT_INIT(MshrsInRange, Mshrs >= 4 && Mshrs <= MaxMshrs)
+  `AL1_ASSERT_INIT(WavesInRange, Waves >= 2 && Waves <= MaxWaves)
+  `AL1_ASSERT_INIT(EpochInRange, EpochW >= 4 && EpochW <= MaxEpochW)
+  `AL1_ASSERT_INIT(BanksLegal, Banks == 2 || Banks == 4)
+  `AL1_ASSERT_INIT(LinkLegal, LinkBytes == 32 || LinkBytes == 64)
+
+  `AL1_ASSERT_KNOWN(ReqReadyKnown, req_ready_o)
+  `AL1_ASSERT_KNOWN(RspValidKnown, rsp_valid_o)
+  `AL1_ASSERT_KNOWN(LinkReqValidKnown, link_req_valid_o)
+  `AL1_ASSERT_KNOWN(LinkWdValidKnown, link_wd_valid_o)
+
+endmodule
