@@ -1,0 +1,12 @@
++incdir+rtl
+rtl/ram/al1_ram_1r1w.sv
+rtl/ram/al1_ram_sp.sv
+rtl/al1_fifo.sv
+dv/macros/fakeram7_256x256.sv
+dv/macros/fakeram7_64x256.sv
+dv/macros/fakeregfile_64x64.sv
+dv/macros/fakeregfile_128x64.sv
+dv/unit/tb_al1_ram_case.sv
+dv/unit/tb_al1_ram.sv
+dv/unit/tb_al1_fifo_case.sv
+dv/unit/tb_al1_fifo.sv
