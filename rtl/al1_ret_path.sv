@@ -1,0 +1,554 @@
+`include "al1_assert.svh"
+
+module al1_ret_path
+  import al1_pkg::*;
+#(
+    parameter int unsigned Waves = 32,
+    parameter int unsigned RetSlots = 80,
+    parameter int unsigned RetEntries = 96,
+    parameter int unsigned Banks = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // reservation at A
+    output logic       avail_o,
+    input  logic       a_take_i,
+    input  wave_t      a_wave_i,
+    input  lane_mask_t a_lanes_i,
+    output ret_idx_t   a_entry_o,
+    output ret_idx_t   a_slot_o,
+
+    // merge at C
+    input logic     c_valid_i,
+    input pipe_op_t c_op_i,
+    input logic     c_merge_i,
+    input ret_idx_t c_merge_slot_i,
+
+    // slot write at E
+    input logic       e_slot_valid_i,
+    input ret_idx_t   e_slot_i,
+    input line_data_t e_slot_data_i,
+    input logic       e_slot_error_i,
+
+    // response port
+    output logic rsp_valid_o,
+    input  logic rsp_ready_i,
+    output rsp_t rsp_o
+);
+
+  // waves at or above Waves share one extra list, so illegal loads still return in order
+  localparam int unsigned Lists = Waves < MaxWaves ? Waves + 1 : Waves;
+  localparam int unsigned ListW = $clog2(Lists);
+  localparam int unsigned EntryW = $clog2(RetEntries);
+  localparam int unsigned SlotW = $clog2(RetSlots);
+  localparam int unsigned RefW = $clog2(RetEntries + 1);
+
+  typedef logic [EntryW-1:0] entry_t;
+  typedef logic [SlotW-1:0] slot_t;
+  typedef logic [ListW-1:0] list_t;
+  typedef logic [RefW-1:0] refs_t;
+
+  localparam int unsigned ViewW = SlotW + EntryW + 1 + WaveW + LineWords + 1;
+
+  localparam int unsigned TreeSize = 1 << RetIdxW;
+
+  // lowest set bit, as a tree of two-way selects
+  function automatic logic [RetIdxW-1:0] first_one(logic [TreeSize-1:0] vector);
+    logic [TreeSize-1:0] found;
+    logic [ RetIdxW-1:0] index [TreeSize];
+    found = vector;
+    for (int unsigned i = 0; i < TreeSize; i++) begin
+      index[i] = '0;
+    end
+    for (int unsigned level = 0; level < RetIdxW; level++) begin
+      for (int unsigned i = 0; i < (TreeSize >> (level + 1)); i++) begin
+        index[i] = found[2*i] ? index[2*i] : index[2*i+1] | RetIdxW'(1 << level);
+        found[i] = found[2*i] || found[2*i+1];
+      end
+    end
+    return index[0];
+  endfunction
+
+  function automatic list_t list_of(wave_t wave);
+    return 32'(wave) < Waves ? list_t'(wave) : list_t'(Lists - 1);
+  endfunction
+
+  // entries
+  logic [RetEntries-1:0] entry_free_q;
+  logic [RetEntries-1:0] entry_live_q;
+  logic [RetEntries-1:0] entry_head_q;
+  logic [RetEntries-1:0] entry_ready_q;
+  logic [RetEntries-1:0] entry_error_q;
+  logic [RetEntries-1:0] entry_has_next_q;
+  entry_t entry_next_q[RetEntries];
+  slot_t entry_slot_q[RetEntries];
+  list_t entry_list_q[RetEntries];
+  wave_t entry_wave_q[RetEntries];
+  lane_mask_t entry_lanes_q[RetEntries];
+
+  // slots
+  logic [RetSlots-1:0] slot_free_q;
+  logic [RetSlots-1:0] slot_ready_q;
+  logic [RetSlots-1:0] slot_error_q;
+  refs_t slot_refs_q[RetSlots];
+
+  // per-wave lists
+  logic [Lists-1:0] list_busy_q;
+  entry_t list_tail_q[Lists];
+
+  // allocation
+  entry_t entry_cand_q;
+  slot_t slot_cand_q;
+  logic avail_q;
+  logic [RetEntries-1:0] entry_cand_onehot;
+  logic [RetSlots-1:0] slot_cand_onehot;
+  logic [RetEntries-1:0] entry_free_rest;
+  logic [RetSlots-1:0] slot_free_rest;
+
+  // append, one cycle after the take
+  logic app_valid_q;
+  entry_t app_entry_q;
+  slot_t app_slot_q;
+  wave_t app_wave_q;
+  lane_mask_t app_lanes_q;
+  list_t app_list;
+  entry_t app_tail;
+  logic app_first;
+
+  // merge at C
+  logic merge;
+  entry_t merge_entry;
+  slot_t merge_slot;
+  slot_t merge_own_slot;
+  logic merge_ready;
+  logic merge_error;
+  slot_t write_slot;
+
+  // choose
+  logic [RetEntries-1:0] head_ready;
+  logic [Lists-1:0] list_req;
+  logic [Lists-1:0] list_req_upper;
+  list_t rr_q;
+  list_t first_upper;
+  list_t first_any;
+  list_t chosen_list;
+  logic [RetEntries-1:0] chosen_onehot;
+  logic [ViewW-1:0] entry_view[RetEntries];
+  logic [ViewW-1:0] chosen_view;
+  slot_t chosen_slot;
+  entry_t chosen_next;
+  logic chosen_has_next;
+  wave_t chosen_wave;
+  lane_mask_t chosen_lanes;
+  logic chosen_error;
+  logic fire;
+  logic [RetSlots-1:0] slot_dec;
+  logic [RetSlots-1:0] slot_last;
+
+  // read and present
+  logic r_valid_q;
+  wave_t r_wave_q;
+  lane_mask_t r_lanes_q;
+  logic r_error_q;
+  line_data_t slot_rdata;
+  line_data_t r_data_masked;
+  logic p_free;
+  logic p_valid_q;
+  rsp_t p_rsp_q;
+
+  // allocation candidates
+  always_comb begin
+    entry_cand_onehot = '0;
+    entry_cand_onehot[entry_cand_q] = 1'b1;
+    slot_cand_onehot = '0;
+    slot_cand_onehot[slot_cand_q] = 1'b1;
+  end
+
+  assign entry_free_rest = entry_free_q & ~entry_cand_onehot;
+  assign slot_free_rest  = slot_free_q & ~slot_cand_onehot;
+
+  // the next candidates look only at registered free bits, so a_take_i picks between two
+  // precomputed results and frees of this cycle are seen one cycle later
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_cand_q <= '0;
+      slot_cand_q  <= '0;
+      avail_q      <= 1'b1;
+    end else if (a_take_i) begin
+      entry_cand_q <= entry_t'(first_one(TreeSize'(entry_free_rest)));
+      slot_cand_q  <= slot_t'(first_one(TreeSize'(slot_free_rest)));
+      avail_q      <= |entry_free_rest && |slot_free_rest;
+    end else begin
+      entry_cand_q <= entry_t'(first_one(TreeSize'(entry_free_q)));
+      slot_cand_q  <= slot_t'(first_one(TreeSize'(slot_free_q)));
+      avail_q      <= |entry_free_q && |slot_free_q;
+    end
+  end
+
+  assign avail_o   = avail_q;
+  assign a_entry_o = ret_idx_t'(entry_cand_q);
+  assign a_slot_o  = ret_idx_t'(slot_cand_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      app_valid_q <= 1'b0;
+    end else begin
+      app_valid_q <= a_take_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (a_take_i) begin
+      app_entry_q <= entry_cand_q;
+      app_slot_q  <= slot_cand_q;
+      app_wave_q  <= a_wave_i;
+      app_lanes_q <= a_lanes_i;
+    end
+  end
+
+  // append to the wave list; a list whose last entry leaves in this cycle counts as empty
+  assign app_list = list_of(app_wave_q);
+  assign app_tail = list_tail_q[app_list];
+  assign app_first = !list_busy_q[app_list] ||
+                     (fire && chosen_list == app_list && !chosen_has_next);
+
+  // merge of a secondary miss
+  assign merge = c_valid_i && c_op_i.src == SRC_FRONT && c_op_i.op == OP_LOAD && c_merge_i;
+  assign merge_entry = entry_t'(c_op_i.ret_entry);
+  assign merge_slot = slot_t'(c_merge_slot_i);
+  assign merge_own_slot = slot_t'(c_op_i.ret_slot);
+  assign write_slot = slot_t'(e_slot_i);
+  assign merge_ready = slot_ready_q[merge_slot] || (e_slot_valid_i && write_slot == merge_slot);
+  assign merge_error = e_slot_valid_i && write_slot == merge_slot ? e_slot_error_i :
+                       slot_error_q[merge_slot];
+
+  // round-robin choice among lists whose head is ready
+  assign head_ready = entry_head_q & entry_ready_q;
+
+  for (genvar l = 0; l < Lists; l++) begin : g_list_req
+    logic [RetEntries-1:0] member;
+
+    for (genvar e = 0; e < RetEntries; e++) begin : g_member
+      assign member[e] = entry_list_q[e] == list_t'(l);
+    end
+
+    assign list_req[l] = |(head_ready & member);
+    assign list_req_upper[l] = list_req[l] && list_t'(l) >= rr_q;
+  end
+
+  assign first_upper = list_t'(first_one(TreeSize'(list_req_upper)));
+  assign first_any   = list_t'(first_one(TreeSize'(list_req)));
+  assign chosen_list = |list_req_upper ? first_upper : first_any;
+
+  // one-hot select of the chosen head
+  for (genvar e = 0; e < RetEntries; e++) begin : g_entry_view
+    assign chosen_onehot[e] = head_ready[e] && entry_list_q[e] == chosen_list;
+    assign entry_view[e] = {
+      entry_slot_q[e],
+      entry_next_q[e],
+      entry_has_next_q[e],
+      entry_wave_q[e],
+      entry_lanes_q[e],
+      entry_error_q[e]
+    };
+  end
+
+  for (genvar b = 0; b < ViewW; b++) begin : g_view_bit
+    logic [RetEntries-1:0] column;
+
+    for (genvar e = 0; e < RetEntries; e++) begin : g_column
+      assign column[e] = entry_view[e][b];
+    end
+
+    assign chosen_view[b] = |(chosen_onehot & column);
+  end
+
+  assign {chosen_slot, chosen_next, chosen_has_next, chosen_wave, chosen_lanes, chosen_error} =
+      chosen_view;
+
+  assign p_free = !p_valid_q || rsp_ready_i;
+  assign fire = |list_req && (!r_valid_q || p_free);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rr_q <= '0;
+    end else if (fire) begin
+      rr_q <= chosen_list == list_t'(Lists - 1) ? '0 : chosen_list + 1'b1;
+    end
+  end
+
+  // slot references dropped by the pop
+  always_comb begin
+    slot_dec  = '0;
+    slot_last = '0;
+    for (int unsigned s = 0; s < RetSlots; s++) begin
+      slot_dec[s]  = fire && chosen_slot == slot_t'(s);
+      slot_last[s] = slot_dec[s] && slot_refs_q[s] == refs_t'(1);
+    end
+  end
+
+  // entry state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_free_q     <= '1;
+      entry_live_q     <= '0;
+      entry_head_q     <= '0;
+      entry_ready_q    <= '0;
+      entry_has_next_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < RetEntries; e++) begin
+        if (a_take_i && entry_cand_q == entry_t'(e)) begin
+          entry_free_q[e] <= 1'b0;
+        end
+
+        // slot written at E
+        if (e_slot_valid_i && entry_live_q[e] && entry_slot_q[e] == write_slot) begin
+          entry_ready_q[e] <= 1'b1;
+        end
+
+        if (merge && merge_entry == entry_t'(e)) begin
+          entry_ready_q[e] <= merge_ready;
+        end
+
+        if (app_valid_q && app_entry_q == entry_t'(e)) begin
+          entry_live_q[e]     <= 1'b1;
+          entry_head_q[e]     <= app_first;
+          entry_ready_q[e]    <= 1'b0;
+          entry_has_next_q[e] <= 1'b0;
+        end
+        if (app_valid_q && !app_first && app_tail == entry_t'(e)) begin
+          entry_has_next_q[e] <= 1'b1;
+        end
+
+        // pop
+        if (fire && chosen_has_next && chosen_next == entry_t'(e)) begin
+          entry_head_q[e] <= 1'b1;
+        end
+        if (chosen_onehot[e] && fire) begin
+          entry_free_q[e]     <= 1'b1;
+          entry_live_q[e]     <= 1'b0;
+          entry_head_q[e]     <= 1'b0;
+          entry_ready_q[e]    <= 1'b0;
+          entry_has_next_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned e = 0; e < RetEntries; e++) begin
+      if (e_slot_valid_i && entry_live_q[e] && entry_slot_q[e] == write_slot) begin
+        entry_error_q[e] <= e_slot_error_i;
+      end
+      if (merge && merge_entry == entry_t'(e)) begin
+        entry_slot_q[e]  <= merge_slot;
+        entry_error_q[e] <= merge_error;
+      end
+      if (app_valid_q && app_entry_q == entry_t'(e)) begin
+        entry_slot_q[e]  <= app_slot_q;
+        entry_list_q[e]  <= app_list;
+        entry_wave_q[e]  <= app_wave_q;
+        entry_lanes_q[e] <= app_lanes_q;
+      end
+      if (app_valid_q && !app_first && app_tail == entry_t'(e)) begin
+        entry_next_q[e] <= app_entry_q;
+      end
+    end
+  end
+
+  // list state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      list_busy_q <= '0;
+    end else begin
+      for (int unsigned l = 0; l < Lists; l++) begin
+        if (fire && chosen_list == list_t'(l) && !chosen_has_next) begin
+          list_busy_q[l] <= 1'b0;
+        end
+        if (app_valid_q && app_list == list_t'(l)) begin
+          list_busy_q[l] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (app_valid_q) begin
+      list_tail_q[app_list] <= app_entry_q;
+    end
+  end
+
+  // slot state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_free_q  <= '1;
+      slot_ready_q <= '0;
+      for (int unsigned s = 0; s < RetSlots; s++) begin
+        slot_refs_q[s] <= '0;
+      end
+    end else begin
+      for (int unsigned s = 0; s < RetSlots; s++) begin
+        if (a_take_i && slot_cand_q == slot_t'(s)) begin
+          slot_free_q[s] <= 1'b0;
+        end
+
+        if (e_slot_valid_i && write_slot == slot_t'(s)) begin
+          slot_ready_q[s] <= 1'b1;
+        end
+
+        if (app_valid_q && app_slot_q == slot_t'(s)) begin
+          slot_refs_q[s]  <= refs_t'(1);
+          slot_ready_q[s] <= 1'b0;
+        end else if (merge && merge_own_slot == slot_t'(s)) begin
+          slot_refs_q[s] <= '0;
+          slot_free_q[s] <= 1'b1;
+        end else if (merge && merge_slot == slot_t'(s)) begin
+          slot_refs_q[s] <= slot_refs_q[s] + 1'b1;
+        end else if (slot_dec[s]) begin
+          slot_refs_q[s] <= slot_refs_q[s] - 1'b1;
+        end
+
+        if (slot_last[s]) begin
+          slot_free_q[s]  <= 1'b1;
+          slot_ready_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (e_slot_valid_i) begin
+      slot_error_q[write_slot] <= e_slot_error_i;
+    end
+  end
+
+  // return data slots
+  al1_ram_1r1w #(
+      .Depth(RetSlots),
+      .Width(LineBits)
+  ) u_slots (
+      .clk_i,
+      .re_i   (fire),
+      .raddr_i(chosen_slot),
+      .rdata_o(slot_rdata),
+      .we_i   (e_slot_valid_i),
+      .waddr_i(write_slot),
+      .wdata_i(e_slot_data_i)
+  );
+
+  // read stage; the slot data stay on the RAM output until the next read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+    end else begin
+      r_valid_q <= fire || (r_valid_q && !p_free);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fire) begin
+      r_wave_q  <= chosen_wave;
+      r_lanes_q <= chosen_lanes;
+      r_error_q <= chosen_error;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < LineWords; k++) begin
+      r_data_masked[32*k+:32] = r_lanes_q[k] && !r_error_q ? slot_rdata[32*k+:32] : '0;
+    end
+  end
+
+  // present stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p_valid_q <= 1'b0;
+    end else if (r_valid_q && p_free) begin
+      p_valid_q <= 1'b1;
+    end else if (rsp_ready_i) begin
+      p_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_valid_q && p_free) begin
+      p_rsp_q.wave  <= r_wave_q;
+      p_rsp_q.data  <= r_data_masked;
+      p_rsp_q.lanes <= r_lanes_q;
+      p_rsp_q.error <= r_error_q;
+    end
+  end
+
+  assign rsp_valid_o = p_valid_q;
+  assign rsp_o = p_rsp_q;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{
+    c_op_i.scope,
+    c_op_i.amo,
+    c_op_i.amo_wide,
+    c_op_i.amo_return,
+    c_op_i.illegal,
+    c_op_i.cause,
+    c_op_i.wave,
+    c_op_i.line,
+    c_op_i.mask,
+    c_op_i.link_index,
+    c_op_i.rsp_line,
+    c_op_i.rsp_error,
+    c_op_i.ret_entry,
+    c_op_i.ret_slot,
+    c_merge_slot_i,
+    e_slot_i
+  };
+
+  // reservation handshake
+  `AL1_ASSERT_KNOWN(TakeKnown, a_take_i)
+  `AL1_ASSERT_KNOWN(SlotWriteKnown, e_slot_valid_i)
+  `AL1_ASSERT_KNOWN(RspReadyKnown, rsp_ready_i)
+  `AL1_ASSERT(TakeNeedsAvail, a_take_i |-> avail_o)
+  `AL1_ASSERT(TakeIsFree, a_take_i |-> entry_free_q[entry_cand_q] && slot_free_q[slot_cand_q])
+  `AL1_ASSERT(AvailMeansFree, avail_o |-> entry_free_q[entry_cand_q] && slot_free_q[slot_cand_q])
+
+  // merge of a secondary miss
+  `AL1_ASSERT(MergeEntryInRange, merge |-> 32'(c_op_i.ret_entry) < RetEntries)
+  `AL1_ASSERT(MergeOwnInRange, merge |-> 32'(c_op_i.ret_slot) < RetSlots)
+  `AL1_ASSERT(MergeSlotInRange, merge |-> 32'(c_merge_slot_i) < RetSlots)
+  `AL1_ASSERT(MergeEntryLive, merge |-> entry_live_q[merge_entry] && !entry_ready_q[merge_entry])
+  `AL1_ASSERT(MergeOwnSlot, merge |-> entry_slot_q[merge_entry] == merge_own_slot)
+  `AL1_ASSERT(MergeOwnSlotSingle, merge |-> slot_refs_q[merge_own_slot] == refs_t'(1))
+  `AL1_ASSERT(MergeSlotPending, merge |-> !slot_free_q[merge_slot] && !slot_ready_q[merge_slot])
+  `AL1_ASSERT(MergeSlotHeld, merge |-> slot_refs_q[merge_slot] != '0)
+  `AL1_ASSERT(MergeSlotOther, merge |-> merge_slot != merge_own_slot)
+  `AL1_ASSERT_NEVER(MergeRefsOverflow, merge && slot_refs_q[merge_slot] == refs_t'(RetEntries))
+
+  // slot writes
+  `AL1_ASSERT(SlotWriteInRange, e_slot_valid_i |-> 32'(e_slot_i) < RetSlots)
+  `AL1_ASSERT(SlotWriteOwned,
+              e_slot_valid_i |-> !slot_free_q[write_slot] && !slot_ready_q[write_slot])
+  `AL1_ASSERT_NEVER(SlotWriteBeforeAppend,
+                    e_slot_valid_i && app_valid_q && app_slot_q == write_slot)
+
+  // output
+  `AL1_ASSERT(ChosenOneHead, |list_req |-> $onehot(chosen_onehot))
+  `AL1_ASSERT(PopHoldsReference, fire |-> slot_refs_q[chosen_slot] != '0)
+  `AL1_ASSERT(PopSlotReady, fire |-> slot_ready_q[chosen_slot])
+  `AL1_ASSERT_NEVER(PopAndMergeSameSlot, fire && merge && merge_slot == chosen_slot)
+  `AL1_ASSERT(RspHeld, rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_o))
+  `AL1_ASSERT(RspErrorZero, rsp_valid_o && rsp_o.error |-> rsp_o.data == '0)
+  `AL1_ASSERT(ReadStageHeld, r_valid_q && !p_free |-> !fire)
+
+  // list structure
+  `AL1_ASSERT(HeadsAreLive, (entry_head_q & ~entry_live_q) == '0)
+  `AL1_ASSERT(LiveNotFree, (entry_live_q & entry_free_q) == '0)
+  `AL1_ASSERT(AppendToFreeEntry, app_valid_q |-> !entry_live_q[app_entry_q])
+  `AL1_ASSERT(TailIsLive, app_valid_q && list_busy_q[app_list] |-> entry_live_q[app_tail])
+  `AL1_ASSERT(TailIsLast, app_valid_q && list_busy_q[app_list] |-> !entry_has_next_q[app_tail])
+
+  `AL1_ASSERT_INIT(WavesInRange, Waves >= 2 && Waves <= MaxWaves)
+  `AL1_ASSERT_INIT(EntriesInRange, RetEntries >= 2 && RetEntries <= (1 << RetIdxW))
+  `AL1_ASSERT_INIT(SlotsInRange, RetSlots >= 2 && RetSlots <= (1 << RetIdxW))
+  `AL1_ASSERT_INIT(BanksLegal, Banks == 2 || Banks == 4)
+
+endmodule
