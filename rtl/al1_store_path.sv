@@ -1,0 +1,467 @@
+`include "al1_assert.svh"
+
+module al1_store_path
+  import al1_pkg::*;
+#(
+    parameter int unsigned Waves = 32,
+    parameter int unsigned LinkBeats = 2,
+    parameter int unsigned WcEntries = 8,
+    parameter int unsigned WriteTags = 64,
+    parameter int unsigned LinkBytes = 64,
+    parameter int unsigned CmbEntries = 16,
+    parameter int unsigned RelQueueDepth = 4,
+    parameter int unsigned InvalDepth = 16,
+    parameter int unsigned DrainPatience = 16,
+    localparam int unsigned LinkBits = LinkBytes * 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // entry reservation at A
+    output logic avail_o,
+    input  logic a_take_i,
+
+    // release reservation at A
+    output logic  [MaxWaves-1:0] rel_full_o,
+    input  logic                 a_rel_take_i,
+    input  wave_t                a_rel_wave_i,
+
+    // stage T lookup
+    input logic     t_valid_i,
+    input pipe_op_t t_op_i,
+
+    // stage C
+    input  logic        c_valid_i,
+    input  pipe_op_t    c_op_i,
+    input  line_data_t  c_data_i,
+    input  logic        c_hit_i,
+    output logic        c_push_valid_o,
+    output outq_entry_t c_push_o,
+
+    // internal operations offered to A
+    output logic     int_valid_o,
+    output logic     int_urgent_o,
+    input  logic     int_ready_i,
+    output int_req_t int_o,
+
+    // write data read by the link
+    input  logic [ LinkIdxW-1:0] wd_index_i,
+    input  logic [LinkBeatW-1:0] wd_beat_i,
+    output logic [ LinkBits-1:0] wd_data_o,
+    output logic [LinkBytes-1:0] wd_mask_o,
+    input  logic                 wd_done_i,
+    input  logic [ LinkIdxW-1:0] wd_done_index_i,
+
+    // link tag events
+    input logic        sent_valid_i,
+    input link_tag_t   sent_tag_i,
+    input outq_entry_t sent_entry_i,
+    input logic        ack_valid_i,
+    input link_tag_t   ack_tag_i,
+    input logic        ack_error_i,
+
+    input ctrl_t ctrl_i,
+
+    // release lane
+    output logic rel_cpl_valid_o,
+    input  logic rel_cpl_ready_i,
+    output cpl_t rel_cpl_o,
+
+    output perf_event_t perf_o
+);
+
+  localparam int unsigned EntryW = WcEntries > 1 ? $clog2(WcEntries) : 1;
+  localparam int unsigned CountW = $clog2(WcEntries + 1);
+  localparam int unsigned BeatW = LinkBeats > 1 ? $clog2(LinkBeats) : 1;
+  localparam int unsigned AgeW = 16;
+  localparam int unsigned InFlightW = 3;
+
+  typedef enum logic [1:0] {
+    WC_FREE   = 2'd0,
+    WC_OPEN   = 2'd1,
+    WC_CLOSED = 2'd2,
+    WC_PUSHED = 2'd3
+  } wc_state_e;
+
+  typedef enum logic [1:0] {
+    INT_SYSREL  = 2'd0,
+    INT_INVAL   = 2'd1,
+    INT_DRAIN   = 2'd2,
+    INT_RELFLIP = 2'd3
+  } int_kind_e;
+
+  // entries
+  wc_state_e                  state_q       [WcEntries];
+  wc_state_e                  state_d       [WcEntries];
+  line_addr_t                 line_q        [WcEntries];
+  byte_mask_t                 bytes_q       [WcEntries];
+  line_data_t                 data_q        [WcEntries];
+  logic       [    Waves-1:0] waves_q       [WcEntries];
+  logic       [    Waves-1:0] phases_q      [WcEntries];
+  logic       [     AgeW-1:0] age_q         [WcEntries];
+  logic       [WcEntries-1:0] older_q       [WcEntries];
+  logic       [   CountW-1:0] reserved_q;
+  logic       [InFlightW-1:0] drains_q;
+  logic       [WcEntries-1:0] match_q;
+
+  // entry views
+  logic       [WcEntries-1:0] is_free;
+  logic       [WcEntries-1:0] is_open;
+  logic       [WcEntries-1:0] is_closed;
+  logic       [WcEntries-1:0] is_pushed;
+  logic       [WcEntries-1:0] is_stale;
+  logic       [   CountW-1:0] free_count;
+  logic       [   CountW-1:0] closed_count;
+  logic       [   EntryW-1:0] free_slot;
+  logic       [   EntryW-1:0] oldest_open;
+  logic       [   EntryW-1:0] oldest_closed;
+  logic                       buffer_full;
+
+  // stage C decode
+  logic                       c_front;
+  logic                       c_load;
+  logic                       c_store;
+  logic                       c_release;
+  logic                       c_relflip;
+  logic                       c_drain;
+  logic                       c_sysrel;
+  logic       [WcEntries-1:0] line_hit;
+  logic       [   EntryW-1:0] hit_slot;
+  logic                       hit_open;
+  logic                       hit_any;
+  logic                       push_hit;
+  logic                       push_drain;
+  logic       [   EntryW-1:0] push_slot;
+  logic                       store_merge;
+  logic                       store_open;
+  logic                       join_wave;
+  logic       [    Waves-1:0] wave_onehot;
+  logic       [WcEntries-1:0] close_wave;
+
+  // tracker
+  logic       [    Waves-1:0] phase;
+  logic       [    Waves-1:0] sent_waves;
+  logic       [    Waves-1:0] sent_phases;
+  logic                       relflip_valid;
+  wave_t                      relflip_wave;
+  logic                       relflip_ready;
+  logic                       sysrel_valid;
+  wave_t                      sysrel_wave;
+  logic                       sysrel_ready;
+  logic                       inval_valid;
+  line_addr_t                 inval_line;
+  logic                       inval_ready;
+  logic                       release_done;
+
+  // internal operation arbitration
+  logic                       drain_valid;
+  logic                       drain_urgent;
+  int_kind_e                  int_kind;
+
+  // entry views from flops
+  always_comb begin
+    free_count   = '0;
+    closed_count = '0;
+    for (int unsigned i = 0; i < WcEntries; i++) begin
+      is_free[i]   = state_q[i] == WC_FREE;
+      is_open[i]   = state_q[i] == WC_OPEN;
+      is_closed[i] = state_q[i] == WC_CLOSED;
+      is_pushed[i] = state_q[i] == WC_PUSHED;
+      is_stale[i]  = is_closed[i] && age_q[i] > AgeW'(DrainPatience);
+      free_count += CountW'(is_free[i]);
+      closed_count += CountW'(is_closed[i]);
+    end
+
+    free_slot = '0;
+    for (int i = WcEntries - 1; i >= 0; i--) begin
+      if (is_free[i]) free_slot = EntryW'(i);
+    end
+
+    // oldest by opening order
+    oldest_open   = '0;
+    oldest_closed = '0;
+    for (int unsigned i = 0; i < WcEntries; i++) begin
+      if (is_open[i] && !(|(is_open & ~older_q[i] & ~(WcEntries'(1) << i)))) begin
+        oldest_open = EntryW'(i);
+      end
+    end
+    for (int unsigned i = 0; i < WcEntries; i++) begin
+      if (is_closed[i] && !(|(is_closed & ~older_q[i] & ~(WcEntries'(1) << i)))) begin
+        oldest_closed = EntryW'(i);
+      end
+    end
+  end
+
+  assign avail_o = free_count > reserved_q;
+
+  // Close the oldest open entry on a full buffer only while no other entry is on its way out,
+  // because a closed or pushed entry frees a place without giving up more combining.
+  assign buffer_full = free_count <= reserved_q && !(|is_closed) && !(|is_pushed) && |is_open;
+
+  // stage C decode
+  always_comb begin
+    c_front = c_valid_i && c_op_i.src == SRC_FRONT;
+    c_load = c_front && c_op_i.op == OP_LOAD && !c_op_i.illegal;
+    c_store = c_front && c_op_i.op == OP_STORE && !c_op_i.illegal;
+    c_release = c_front && c_op_i.op == OP_RELEASE && !c_op_i.illegal;
+    c_relflip = c_valid_i && c_op_i.src == SRC_RELFLIP;
+    c_drain = c_valid_i && c_op_i.src == SRC_DRAIN;
+    c_sysrel = c_valid_i && c_op_i.src == SRC_SYSREL;
+
+    for (int unsigned w = 0; w < Waves; w++) wave_onehot[w] = c_op_i.wave == wave_t'(w);
+
+    // the line's unpushed entry, at most one
+    line_hit = match_q & (is_open | is_closed);
+    hit_any  = |line_hit;
+    hit_open = |(line_hit & is_open);
+    hit_slot = '0;
+    for (int unsigned i = 0; i < WcEntries; i++) begin
+      if (line_hit[i]) hit_slot = EntryW'(i);
+    end
+
+    push_hit = (c_load && !c_hit_i && hit_any) || (c_store && hit_any && !hit_open);
+    push_drain = c_drain && |is_closed;
+    push_slot = push_drain ? oldest_closed : hit_slot;
+    store_merge = c_store && hit_open;
+    store_open = c_store && !hit_open;
+    join_wave = store_open || (store_merge && !(|(waves_q[hit_slot] & wave_onehot)));
+
+    for (int unsigned i = 0; i < WcEntries; i++) begin
+      close_wave[i] = (c_release || c_relflip) && is_open[i] && |(waves_q[i] & wave_onehot);
+    end
+  end
+
+  // flush port
+  always_comb begin
+    c_push_valid_o = push_hit || push_drain || c_sysrel;
+    c_push_o = '0;
+    c_push_o.amo = AMO_ADD;
+    if (c_sysrel) begin
+      c_push_o.kind = LINK_SYS_REL;
+      c_push_o.data_src = DATA_NONE;
+      c_push_o.wave = c_op_i.wave;
+    end else begin
+      c_push_o.kind = LINK_WRITE;
+      c_push_o.data_src = DATA_WC;
+      c_push_o.line = line_q[push_slot];
+      c_push_o.index = LinkIdxW'(push_slot);
+    end
+  end
+
+  // entry states
+  always_comb begin
+    for (int unsigned i = 0; i < WcEntries; i++) begin
+      state_d[i] = state_q[i];
+      if (is_open[i] && (age_q[i] >= ctrl_i.wc_timeout || close_wave[i])) state_d[i] = WC_CLOSED;
+      if (buffer_full && oldest_open == EntryW'(i)) state_d[i] = WC_CLOSED;
+      if (store_open && free_slot == EntryW'(i)) state_d[i] = WC_OPEN;
+      if ((push_hit || push_drain) && push_slot == EntryW'(i)) state_d[i] = WC_PUSHED;
+      if (wd_done_i && wd_done_index_i == LinkIdxW'(i)) state_d[i] = WC_FREE;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_q <= '0;
+      drains_q <= '0;
+      match_q <= '0;
+      for (int unsigned i = 0; i < WcEntries; i++) begin
+        state_q[i] <= WC_FREE;
+        age_q[i]   <= '0;
+        older_q[i] <= '0;
+      end
+    end else begin
+      reserved_q <= reserved_q + CountW'(a_take_i) - CountW'(c_store);
+      drains_q <= drains_q + InFlightW'(int_ready_i && int_kind == INT_DRAIN) - InFlightW'(c_drain);
+
+      // line match at T, seeing the entry opened by the op now at C
+      for (int unsigned i = 0; i < WcEntries; i++) begin
+        if (store_open && free_slot == EntryW'(i)) match_q[i] <= t_op_i.line == c_op_i.line;
+        else match_q[i] <= t_op_i.line == line_q[i];
+      end
+
+      for (int unsigned i = 0; i < WcEntries; i++) begin
+        state_q[i] <= state_d[i];
+        if (state_d[i] != state_q[i]) age_q[i] <= '0;
+        else if (age_q[i] != '1) age_q[i] <= age_q[i] + 1'b1;
+      end
+
+      // age order, youngest on open
+      if (store_open) begin
+        for (int unsigned i = 0; i < WcEntries; i++) begin
+          older_q[free_slot][i] <= 1'b0;
+          if (EntryW'(i) != free_slot) older_q[i][free_slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // entry payload
+  always_ff @(posedge clk_i) begin
+    if (store_open) begin
+      line_q[free_slot]   <= c_op_i.line;
+      bytes_q[free_slot]  <= c_op_i.mask;
+      waves_q[free_slot]  <= wave_onehot;
+      phases_q[free_slot] <= phase;
+      for (int unsigned b = 0; b < LineBytes; b++) begin
+        data_q[free_slot][8*b+:8] <= c_op_i.mask[b] ? c_data_i[8*b+:8] : 8'h00;
+      end
+    end
+    if (store_merge) begin
+      bytes_q[hit_slot] <= bytes_q[hit_slot] | c_op_i.mask;
+      if (join_wave) begin
+        waves_q[hit_slot]  <= waves_q[hit_slot] | wave_onehot;
+        phases_q[hit_slot] <= (phases_q[hit_slot] & ~wave_onehot) | (phase & wave_onehot);
+      end
+      for (int unsigned b = 0; b < LineBytes; b++) begin
+        if (c_op_i.mask[b]) data_q[hit_slot][8*b+:8] <= c_data_i[8*b+:8];
+      end
+    end
+  end
+
+  // write data by link beat
+  always_comb begin
+    logic [LinkBeats-1:0][ LinkBits-1:0] beats;
+    logic [LinkBeats-1:0][LinkBytes-1:0] masks;
+    logic [   EntryW-1:0]                slot;
+    slot = wd_index_i[EntryW-1:0];
+    beats = data_q[slot];
+    masks = bytes_q[slot];
+    wd_data_o = beats[wd_beat_i[BeatW-1:0]];
+    wd_mask_o = masks[wd_beat_i[BeatW-1:0]];
+  end
+
+  // tag table copy of the sent entry
+  assign sent_waves  = waves_q[sent_entry_i.index[EntryW-1:0]];
+  assign sent_phases = phases_q[sent_entry_i.index[EntryW-1:0]];
+
+  al1_wr_track #(
+      .Waves(Waves),
+      .WcEntries(WcEntries),
+      .CmbEntries(CmbEntries),
+      .WriteTags(WriteTags),
+      .RelQueueDepth(RelQueueDepth),
+      .InvalDepth(InvalDepth)
+  ) u_track (
+      .clk_i,
+      .rst_ni,
+      .rel_full_o,
+      .a_rel_take_i,
+      .a_rel_wave_i,
+      .c_valid_i,
+      .c_op_i,
+      .c_join_i       (join_wave),
+      .phase_o        (phase),
+      .sent_valid_i,
+      .sent_tag_i,
+      .sent_entry_i,
+      .sent_waves_i   (sent_waves),
+      .sent_phases_i  (sent_phases),
+      .ack_valid_i,
+      .ack_tag_i,
+      .ack_error_i,
+      .relflip_valid_o(relflip_valid),
+      .relflip_wave_o (relflip_wave),
+      .relflip_ready_i(relflip_ready),
+      .sysrel_valid_o (sysrel_valid),
+      .sysrel_wave_o  (sysrel_wave),
+      .sysrel_ready_i (sysrel_ready),
+      .inval_valid_o  (inval_valid),
+      .inval_line_o   (inval_line),
+      .inval_ready_i  (inval_ready),
+      .rel_cpl_valid_o,
+      .rel_cpl_ready_i,
+      .rel_cpl_o,
+      .release_done_o (release_done)
+  );
+
+  // internal operations: system releases, invalidates, late drains, deferred flips, drains
+  assign drain_valid  = closed_count > CountW'(drains_q);
+  assign drain_urgent = |is_stale || free_count <= reserved_q;
+
+  always_comb begin
+    int_kind = INT_DRAIN;
+    int_valid_o = 1'b1;
+    int_urgent_o = 1'b1;
+    if (sysrel_valid) int_kind = INT_SYSREL;
+    else if (inval_valid) int_kind = INT_INVAL;
+    else if (drain_valid && drain_urgent) int_kind = INT_DRAIN;
+    else if (relflip_valid) int_kind = INT_RELFLIP;
+    else begin
+      int_valid_o  = drain_valid;
+      int_urgent_o = 1'b0;
+    end
+
+    int_o = '0;
+    case (int_kind)
+      INT_SYSREL: begin
+        int_o.src  = SRC_SYSREL;
+        int_o.wave = sysrel_wave;
+      end
+      INT_INVAL: begin
+        int_o.src  = SRC_INVAL;
+        int_o.line = inval_line;
+      end
+      INT_RELFLIP: begin
+        int_o.src  = SRC_RELFLIP;
+        int_o.wave = relflip_wave;
+      end
+      default: begin
+        int_o.src  = SRC_DRAIN;
+        int_o.line = line_q[oldest_closed];
+      end
+    endcase
+    int_o.set = int_o.line[SetW-1:0];
+
+    sysrel_ready = int_ready_i && int_kind == INT_SYSREL;
+    inval_ready = int_ready_i && int_kind == INT_INVAL;
+    relflip_ready = int_ready_i && int_kind == INT_RELFLIP;
+  end
+
+  always_comb begin
+    perf_o = '0;
+    perf_o.release_done = release_done;
+  end
+
+  logic unused_inputs;
+  assign unused_inputs = ^{t_valid_i, t_op_i, c_op_i, ctrl_i.cmb_timeout, ctrl_i.sweep_pace,
+                           ctrl_i.irq_enable, wd_index_i, wd_beat_i, wd_done_index_i,
+                           sent_entry_i, sent_tag_i};
+
+  // checks
+  logic [WcEntries-1:0] hit_dup;
+  logic                 line_dup;
+
+  always_comb begin
+    line_dup = 1'b0;
+    for (int unsigned i = 0; i < WcEntries; i++) begin
+      hit_dup[i] = line_hit[i] && (line_hit & ~(WcEntries'(1) << i)) != '0;
+      for (int unsigned j = i + 1; j < WcEntries; j++) begin
+        if ((is_open[i] || is_closed[i]) && (is_open[j] || is_closed[j]) && line_q[i] == line_q[j])
+        begin
+          line_dup = 1'b1;
+        end
+      end
+    end
+  end
+
+  `AL1_ASSERT_NEVER(OneUnpushedPerLine, line_dup)
+  `AL1_ASSERT_NEVER(LineHitNotUnique, (c_load || c_store) && |hit_dup)
+  `AL1_ASSERT_NEVER(OpenWithoutFree, store_open && !(|is_free))
+  `AL1_ASSERT_NEVER(ReservedBeyondFree, reserved_q > free_count)
+  `AL1_ASSERT_NEVER(TakeWithoutAvail, a_take_i && !avail_o)
+  `AL1_ASSERT_NEVER(StoreWithoutReserve, c_store && reserved_q == '0)
+  `AL1_ASSERT_NEVER(DrainUnderflow, c_drain && drains_q == '0)
+  `AL1_ASSERT_NEVER(DrainsOverflow, int_ready_i && int_kind == INT_DRAIN && drains_q == '1)
+  `AL1_ASSERT_NEVER(ReadyWithoutValid, int_ready_i && !int_valid_o)
+  `AL1_ASSERT(WdIndexInRange, wd_done_i |-> 32'(wd_done_index_i) < WcEntries)
+  `AL1_ASSERT(WdDoneOnPushed, wd_done_i |-> state_q[wd_done_index_i[EntryW-1:0]] == WC_PUSHED)
+  `AL1_ASSERT(
+      SentWriteOnPushed,
+      sent_valid_i && sent_entry_i.kind == LINK_WRITE && sent_entry_i.data_src == DATA_WC |-> 32'(sent_entry_i.index) < WcEntries && state_q[sent_entry_i.index[EntryW-1:0]] == WC_PUSHED)
+  `AL1_ASSERT_KNOWN(PushValidKnown, c_push_valid_o)
+  `AL1_ASSERT_KNOWN(IntValidKnown, int_valid_o)
+  `AL1_ASSERT_INIT(EntriesInRange, WcEntries >= 2 && WcEntries <= 32)
+  `AL1_ASSERT_INIT(LinkBeatsLegal, LinkBeats * LinkBytes == LineBytes && LinkBeats <= MaxLinkBeats)
+
+endmodule
