@@ -1,0 +1,304 @@
+`include "al1_assert.svh"
+
+module al1_link
+  import al1_pkg::*;
+#(
+    parameter int unsigned Mshrs = 64,
+    parameter int unsigned LinkBytes = 64,
+    parameter int unsigned RspLines = 6,
+    parameter int unsigned WriteTags = 64,
+    parameter int unsigned OutqDepth = 16,
+    parameter int unsigned ReqCredits = 8,
+    parameter int unsigned WdCredits = 8,
+    parameter int unsigned WdQueueDepth = 4,
+    localparam int unsigned LinkBits = LinkBytes * 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // outbound queue reservations and pushes
+    output logic        outq_avail_o,
+    input  logic        a_outq_take_i,
+    input  logic        c_outq_done_i,
+    input  logic        c_push_flush_valid_i,
+    input  outq_entry_t c_push_flush_i,
+    input  logic        c_push_read_valid_i,
+    input  outq_entry_t c_push_read_i,
+
+    // write data read from the store path
+    output logic [ LinkIdxW-1:0] wd_index_o,
+    output logic [LinkBeatW-1:0] wd_beat_o,
+    input  logic [ LinkBits-1:0] wd_data_i,
+    input  logic [LinkBytes-1:0] wd_mask_i,
+    output logic                 wd_done_o,
+    output logic [ LinkIdxW-1:0] wd_done_index_o,
+
+    // write tag events
+    output logic        sent_valid_o,
+    output link_tag_t   sent_tag_o,
+    output outq_entry_t sent_entry_o,
+    output logic        ack_valid_o,
+    output link_tag_t   ack_tag_o,
+    output logic        ack_error_o,
+
+    // fills
+    output logic       fill_valid_o,
+    input  logic       fill_ready_i,
+    output fill_t      fill_o,
+    input  rsp_idx_t   d_rsp_line_i,
+    output line_data_t d_rsp_data_o,
+    input  logic       d_rsp_free_i,
+
+    // link request channel
+    output logic      link_req_valid_o,
+    output link_req_t link_req_o,
+    input  logic      link_req_credit_i,
+
+    // link write-data channel
+    output logic                 link_wd_valid_o,
+    output logic [ LinkBits-1:0] link_wd_data_o,
+    output logic [LinkBytes-1:0] link_wd_mask_o,
+    output logic                 link_wd_last_o,
+    input  logic                 link_wd_credit_i,
+
+    // link response channel
+    input  logic                     link_rsp_valid_i,
+    input  link_rsp_t                link_rsp_i,
+    input  logic      [LinkBits-1:0] link_rsp_data_i,
+    output logic                     link_rsp_credit_o,
+
+    output err_event_t err_o
+);
+
+  localparam int unsigned LinkBeats = LineBytes / LinkBytes;
+  localparam int unsigned ReqCreditW = $clog2(ReqCredits + 1);
+  localparam int unsigned WdCreditW = $clog2(WdCredits + 1);
+  localparam int unsigned TagSpace = 1 << LinkIdxW;
+
+  // outbound queue head
+  logic                                     head_valid;
+  outq_entry_t                              head;
+  logic                                     head_needs_tag;
+  logic                                     head_has_data;
+  logic                                     send;
+
+  // request credits
+  logic        [            ReqCreditW-1:0] req_credits_q;
+  logic        [            ReqCreditW-1:0] req_credits_d;
+
+  // tag state
+  logic        [                 Mshrs-1:0] read_out_q;
+  logic        [             WriteTags-1:0] write_busy_q;
+  logic        [             WriteTags-1:0] write_data_q;
+  logic                                     write_free;
+  logic        [              LinkIdxW-1:0] write_free_index;
+  link_tag_t                                send_tag;
+  logic                                     tag_release;
+  link_tag_t                                tag_release_tag;
+  logic        [              TagSpace-1:0] read_out_all;
+  logic        [              TagSpace-1:0] write_busy_all;
+
+  // write data
+  logic        [              LinkIdxW-1:0] wd_head;
+  logic        [$clog2(WdQueueDepth+1)-1:0] wd_count_unused;
+  logic                                     wd_full;
+  logic                                     wd_empty;
+  logic                                     wd_send;
+  logic                                     wd_last;
+  logic        [             LinkBeatW-1:0] wd_beat_q;
+  logic        [             WdCreditW-1:0] wd_credits_q;
+  logic        [             WdCreditW-1:0] wd_credits_d;
+
+  al1_outq #(
+      .Depth(OutqDepth)
+  ) u_outq (
+      .clk_i,
+      .rst_ni,
+      .avail_o           (outq_avail_o),
+      .take_i            (a_outq_take_i),
+      .done_i            (c_outq_done_i),
+      .push_flush_valid_i(c_push_flush_valid_i),
+      .push_flush_i      (c_push_flush_i),
+      .push_read_valid_i (c_push_read_valid_i),
+      .push_read_i       (c_push_read_i),
+      .head_valid_o      (head_valid),
+      .head_o            (head),
+      .pop_i             (send)
+  );
+
+  // lowest free write tag
+  always_comb begin
+    write_free = 1'b0;
+    write_free_index = '0;
+    for (int unsigned t = 0; t < WriteTags; t++) begin
+      if (!write_free && !write_busy_q[t]) begin
+        write_free = 1'b1;
+        write_free_index = LinkIdxW'(t);
+      end
+    end
+  end
+
+  // request channel
+  always_comb begin
+    head_needs_tag = head.kind != LINK_READ;
+    head_has_data = head.kind inside {LINK_WRITE, LINK_REDUCE, LINK_ATOMIC};
+    send = head_valid && req_credits_q != '0 && (!head_needs_tag || write_free)
+        && (!head_has_data || !wd_full);
+    send_tag = head_needs_tag ? write_tag(write_free_index) : read_tag(head.index);
+    req_credits_d = req_credits_q + ReqCreditW'(link_req_credit_i) - ReqCreditW'(send);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_credits_q    <= ReqCreditW'(ReqCredits);
+      link_req_valid_o <= 1'b0;
+      sent_valid_o     <= 1'b0;
+    end else begin
+      req_credits_q    <= req_credits_d;
+      link_req_valid_o <= send;
+      sent_valid_o     <= send && head_needs_tag;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (send) begin
+      link_req_o.kind     <= head.kind;
+      link_req_o.tag      <= send_tag;
+      link_req_o.line     <= head.line;
+      link_req_o.amo      <= head.amo;
+      link_req_o.amo_wide <= head.amo_wide;
+      sent_tag_o          <= send_tag;
+      sent_entry_o        <= head;
+    end
+  end
+
+  // outstanding tags
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_out_q   <= '0;
+      write_busy_q <= '0;
+      write_data_q <= '0;
+    end else begin
+      for (int unsigned m = 0; m < Mshrs; m++) begin
+        if (tag_release && !tag_release_tag[LinkTagW-1]
+            && tag_release_tag[LinkIdxW-1:0] == LinkIdxW'(m)) begin
+          read_out_q[m] <= 1'b0;
+        end
+        if (send && head.kind == LINK_READ && head.index == LinkIdxW'(m)) read_out_q[m] <= 1'b1;
+      end
+      for (int unsigned t = 0; t < WriteTags; t++) begin
+        if (tag_release && tag_release_tag[LinkTagW-1]
+            && tag_release_tag[LinkIdxW-1:0] == LinkIdxW'(t)) begin
+          write_busy_q[t] <= 1'b0;
+        end
+        if (send && head_needs_tag && write_free_index == LinkIdxW'(t)) begin
+          write_busy_q[t] <= 1'b1;
+          write_data_q[t] <= head.kind == LINK_ATOMIC;
+        end
+      end
+    end
+  end
+
+  // write-data queue in request order
+  al1_fifo #(
+      .Depth(WdQueueDepth),
+      .Width(LinkIdxW)
+  ) u_wd_queue (
+      .clk_i,
+      .rst_ni,
+      .push_i (send && head_has_data),
+      .data_i (head.index),
+      .full_o (wd_full),
+      .pop_i  (wd_send && wd_last),
+      .data_o (wd_head),
+      .empty_o(wd_empty),
+      .count_o(wd_count_unused)
+  );
+
+  // write-data beats
+  assign wd_send = !wd_empty && wd_credits_q != '0;
+  assign wd_last = wd_beat_q == LinkBeatW'(LinkBeats - 1);
+  assign wd_index_o = wd_head;
+  assign wd_beat_o = wd_beat_q;
+  assign wd_done_o = wd_send && wd_last;
+  assign wd_done_index_o = wd_head;
+  assign wd_credits_d = wd_credits_q + WdCreditW'(link_wd_credit_i) - WdCreditW'(wd_send);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wd_beat_q       <= '0;
+      wd_credits_q    <= WdCreditW'(WdCredits);
+      link_wd_valid_o <= 1'b0;
+    end else begin
+      if (wd_send) wd_beat_q <= wd_last ? '0 : wd_beat_q + 1'b1;
+      wd_credits_q    <= wd_credits_d;
+      link_wd_valid_o <= wd_send;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wd_send) begin
+      link_wd_data_o <= wd_data_i;
+      link_wd_mask_o <= wd_mask_i;
+      link_wd_last_o <= wd_last;
+    end
+  end
+
+  assign read_out_all   = TagSpace'(read_out_q);
+  assign write_busy_all = TagSpace'(write_busy_q);
+
+  // response channel
+  al1_rsp_buf #(
+      .Mshrs(Mshrs),
+      .WriteTags(WriteTags),
+      .LinkBytes(LinkBytes),
+      .RspLines(RspLines)
+  ) u_rsp_buf (
+      .clk_i,
+      .rst_ni,
+      .read_out_i       (read_out_q),
+      .write_busy_i     (write_busy_q),
+      .write_data_i     (write_data_q),
+      .tag_release_o    (tag_release),
+      .tag_release_tag_o(tag_release_tag),
+      .ack_valid_o,
+      .ack_tag_o,
+      .ack_error_o,
+      .fill_valid_o,
+      .fill_ready_i,
+      .fill_o,
+      .d_rsp_line_i,
+      .d_rsp_data_o,
+      .d_rsp_free_i,
+      .link_rsp_valid_i,
+      .link_rsp_i,
+      .link_rsp_data_i,
+      .link_rsp_credit_o,
+      .err_o
+  );
+
+  `AL1_ASSERT_INIT(TagsFitIndex, Mshrs <= TagSpace && WriteTags <= TagSpace)
+  `AL1_ASSERT_INIT(CreditsNonZero, ReqCredits >= 1 && WdCredits >= 1)
+
+  // request side
+  `AL1_ASSERT_KNOWN(ReqCreditKnown, link_req_credit_i)
+  `AL1_ASSERT_KNOWN(WdCreditKnown, link_wd_credit_i)
+  `AL1_ASSERT(ReqCreditsBounded, req_credits_q <= ReqCreditW'(ReqCredits))
+  `AL1_ASSERT(WdCreditsBounded, wd_credits_q <= WdCreditW'(WdCredits))
+  `AL1_ASSERT(ReqCreditReturnedOnce,
+              link_req_credit_i |-> req_credits_q < ReqCreditW'(ReqCredits) || send)
+  `AL1_ASSERT(WdCreditReturnedOnce,
+              link_wd_credit_i |-> wd_credits_q < WdCreditW'(WdCredits) || wd_send)
+  `AL1_ASSERT(ReadIndexInRange, send && head.kind == LINK_READ |-> 32'(head.index) < Mshrs)
+  `AL1_ASSERT(ReadTagNotReused, send && head.kind == LINK_READ |-> !read_out_all[head.index])
+  `AL1_ASSERT(
+      HeadKindLegal,
+      head_valid |-> head.kind inside {LINK_READ, LINK_WRITE, LINK_REDUCE, LINK_ATOMIC, LINK_SYS_ACQ, LINK_SYS_REL})
+  `AL1_ASSERT(DataSourceGiven, send && head_has_data |-> head.data_src != DATA_NONE)
+  `AL1_ASSERT(
+      ReleaseOfBusyTag,
+      tag_release |-> (tag_release_tag[LinkTagW-1] ? write_busy_all[tag_release_tag[LinkIdxW-1:0]] : read_out_all[tag_release_tag[LinkIdxW-1:0]]))
+  `AL1_ASSERT(WdBeatKnown, link_wd_valid_o |-> !$isunknown({link_wd_mask_o, link_wd_last_o}))
+  `AL1_ASSERT(ReqKnown, link_req_valid_o |-> !$isunknown(link_req_o))
+
+endmodule

@@ -1,0 +1,396 @@
+`include "al1_assert.svh"
+
+module al1_rsp_buf
+  import al1_pkg::*;
+#(
+    parameter int unsigned Mshrs = 64,
+    parameter int unsigned WriteTags = 64,
+    parameter int unsigned LinkBytes = 64,
+    parameter int unsigned RspLines = 6,
+    localparam int unsigned LinkBits = LinkBytes * 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // outstanding tags kept by the request side
+    input  logic      [    Mshrs-1:0] read_out_i,
+    input  logic      [WriteTags-1:0] write_busy_i,
+    input  logic      [WriteTags-1:0] write_data_i,
+    output logic                      tag_release_o,
+    output link_tag_t                 tag_release_tag_o,
+
+    // write acknowledgements
+    output logic      ack_valid_o,
+    output link_tag_t ack_tag_o,
+    output logic      ack_error_o,
+
+    // whole lines offered to stage A
+    output logic  fill_valid_o,
+    input  logic  fill_ready_i,
+    output fill_t fill_o,
+
+    // line read by the data banks
+    input  rsp_idx_t   d_rsp_line_i,
+    output line_data_t d_rsp_data_o,
+    input  logic       d_rsp_free_i,
+
+    // response channel
+    input  logic                     link_rsp_valid_i,
+    input  link_rsp_t                link_rsp_i,
+    input  logic      [LinkBits-1:0] link_rsp_data_i,
+    output logic                     link_rsp_credit_o,
+
+    output err_event_t err_o
+);
+
+  localparam int unsigned LinkBeats = LineBytes / LinkBytes;
+  localparam int unsigned Credits = RspLines * LinkBeats;
+  localparam int unsigned CreditW = $clog2(Credits + 1);
+  localparam int unsigned TagSpace = 1 << LinkIdxW;
+  localparam int unsigned States = RspLines + 1;
+  localparam int unsigned StateSpace = 1 << RspIdxW;
+  localparam int unsigned CountW = $clog2(MaxLinkBeats + 1);
+
+  // the extra state entry is a line without data, used only to complete a response that
+  // found no free line, so that its waiters get the error instead of hanging
+  localparam rsp_idx_t Phantom = rsp_idx_t'(RspLines);
+
+  typedef enum logic [1:0] {
+    LINE_FREE    = 2'd0,
+    LINE_FILLING = 2'd1,
+    LINE_READY   = 2'd2,
+    LINE_ISSUED  = 2'd3
+  } line_state_e;
+
+  // credits held by the L2
+  logic        [         CreditW-1:0] l2_credits_q;
+  logic        [         CreditW-1:0] l2_credits_d;
+  logic                               over_credit;
+
+  // registered beat
+  logic                               in_valid_q;
+  logic                               in_over_q;
+  link_rsp_t                          in_q;
+  logic        [        LinkBits-1:0] in_data_q;
+
+  // line state
+  line_state_e                        state_q            [StateSpace];
+  logic        [          CountW-1:0] credited_q         [StateSpace];
+  logic        [        LinkBits-1:0] data_q             [  RspLines] [LinkBeats];
+
+  // assembly of the response in progress
+  logic                               asm_active_q;
+  link_tag_t                          asm_tag_q;
+  rsp_idx_t                           asm_line_q;
+  logic        [       LinkBeatW-1:0] asm_next_q;
+  logic                               asm_error_q;
+
+  // credit return
+  logic        [         CreditW-1:0] pending_q;
+  logic        [         CreditW-1:0] pending_d;
+
+  // beat decode
+  logic                               tag_write;
+  logic        [        LinkIdxW-1:0] tag_index;
+  logic        [        TagSpace-1:0] read_known_all;
+  logic        [       WriteTags-1:0] write_ack_tags;
+  logic        [       WriteTags-1:0] write_data_tags;
+  logic        [        TagSpace-1:0] ack_known_all;
+  logic        [        TagSpace-1:0] data_known_all;
+  logic                               is_data;
+  logic                               is_last;
+  logic                               credited;
+  logic                               tag_known;
+  logic                               start;
+  logic                               start_no_line;
+  logic                               cont;
+  logic                               ack_ok;
+  logic                               accept;
+  logic                               complete;
+  logic                               drop;
+  logic                               real_free;
+  rsp_idx_t                           real_free_line;
+  rsp_idx_t                           beat_line;
+  logic                               beat_error;
+  logic                               write_beat;
+  logic        [          CountW-1:0] free_credits;
+  err_event_t                         err_d;
+
+  // ready lines
+  logic                               ready_push;
+  fill_t                              ready_entry;
+  logic                               ready_full;
+  logic                               ready_empty;
+  logic                               fill_take;
+  logic        [$clog2(States+1)-1:0] ready_count_unused;
+
+  // over-credit check at the port
+  assign over_credit = link_rsp_valid_i && l2_credits_q == '0;
+
+  always_comb begin
+    l2_credits_d = l2_credits_q + CreditW'(link_rsp_credit_o);
+    if (link_rsp_valid_i && !over_credit) l2_credits_d = l2_credits_d - 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l2_credits_q <= CreditW'(Credits);
+      in_valid_q   <= 1'b0;
+    end else begin
+      l2_credits_q <= l2_credits_d;
+      in_valid_q   <= link_rsp_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (link_rsp_valid_i) begin
+      in_q      <= link_rsp_i;
+      in_data_q <= link_rsp_data_i;
+      in_over_q <= over_credit;
+    end
+  end
+
+  // tag lookup
+  assign tag_write = in_q.tag[LinkTagW-1];
+  assign tag_index = in_q.tag[LinkIdxW-1:0];
+  assign read_known_all = TagSpace'(read_out_i);
+  assign ack_known_all = TagSpace'(write_ack_tags);
+  assign data_known_all = TagSpace'(write_data_tags);
+  assign write_ack_tags = write_busy_i & ~write_data_i;
+  assign write_data_tags = write_busy_i & write_data_i;
+
+  always_comb begin
+    is_data  = in_q.kind == LINK_RSP_DATA;
+    is_last  = in_q.beat == LinkBeatW'(LinkBeats - 1);
+    credited = !in_over_q;
+    if (tag_write) begin
+      tag_known = is_data ? data_known_all[tag_index] : ack_known_all[tag_index];
+    end else begin
+      tag_known = is_data && read_known_all[tag_index];
+    end
+  end
+
+  // free line for a new response
+  always_comb begin
+    real_free = 1'b0;
+    real_free_line = '0;
+    for (int unsigned l = 0; l < RspLines; l++) begin
+      if (!real_free && state_q[l] == LINE_FREE) begin
+        real_free = 1'b1;
+        real_free_line = rsp_idx_t'(l);
+      end
+    end
+  end
+
+  // beat classification
+  always_comb begin
+    start = 1'b0;
+    start_no_line = 1'b0;
+    cont = 1'b0;
+    ack_ok = 1'b0;
+    beat_line = asm_line_q;
+    if (in_valid_q) begin
+      if (!is_data) begin
+        ack_ok = tag_known;
+      end else if (asm_active_q) begin
+        cont = in_q.tag == asm_tag_q && in_q.beat == asm_next_q;
+      end else if (in_q.beat == '0 && tag_known) begin
+        if (real_free) begin
+          start = 1'b1;
+          beat_line = real_free_line;
+        end else if (state_q[Phantom] == LINE_FREE) begin
+          start = 1'b1;
+          beat_line = Phantom;
+        end else begin
+          start_no_line = 1'b1;
+        end
+      end
+    end
+    accept = start || cont;
+    complete = accept && is_last;
+    drop = in_valid_q && !accept && !ack_ok;
+    beat_error = in_q.error || in_over_q || beat_line == Phantom;
+    write_beat = accept && credited && beat_line != Phantom;
+  end
+
+  // assembly state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      asm_active_q <= 1'b0;
+      asm_tag_q    <= '0;
+      asm_line_q   <= '0;
+      asm_next_q   <= '0;
+      asm_error_q  <= 1'b0;
+    end else if (accept) begin
+      asm_active_q <= !complete;
+      asm_tag_q    <= in_q.tag;
+      asm_line_q   <= beat_line;
+      asm_next_q   <= in_q.beat + 1'b1;
+      asm_error_q  <= (cont && asm_error_q) || beat_error;
+    end
+  end
+
+  // line data
+  always_ff @(posedge clk_i) begin
+    for (int unsigned l = 0; l < RspLines; l++) begin
+      for (int unsigned b = 0; b < LinkBeats; b++) begin
+        if (write_beat && beat_line == rsp_idx_t'(l) && in_q.beat == LinkBeatW'(b)) begin
+          data_q[l][b] <= in_data_q;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    d_rsp_data_o = '0;
+    for (int unsigned l = 0; l < RspLines; l++) begin
+      if (d_rsp_line_i == rsp_idx_t'(l)) begin
+        for (int unsigned b = 0; b < LinkBeats; b++) begin
+          d_rsp_data_o[b*LinkBits+:LinkBits] = data_q[l][b];
+        end
+      end
+    end
+  end
+
+  // line states and credited beats
+  assign fill_take = fill_valid_o && fill_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned l = 0; l < StateSpace; l++) begin
+        state_q[l]    <= LINE_FREE;
+        credited_q[l] <= '0;
+      end
+    end else begin
+      for (int unsigned l = 0; l < States; l++) begin
+        if (d_rsp_free_i && d_rsp_line_i == rsp_idx_t'(l)) begin
+          state_q[l] <= LINE_FREE;
+          credited_q[l] <= '0;
+        end
+        if (fill_take && fill_o.line == rsp_idx_t'(l)) state_q[l] <= LINE_ISSUED;
+        if (accept && beat_line == rsp_idx_t'(l)) begin
+          state_q[l] <= complete ? LINE_READY : LINE_FILLING;
+          credited_q[l] <= (start ? '0 : credited_q[l]) + CountW'(credited);
+        end
+      end
+    end
+  end
+
+  // lines offered in completion order
+  assign ready_push = complete;
+  assign ready_entry = '{
+          tag: in_q.tag,
+          line: beat_line,
+          error: (cont && asm_error_q) || beat_error
+      };
+
+  al1_fifo #(
+      .Depth(States),
+      .Width($bits(fill_t))
+  ) u_ready (
+      .clk_i,
+      .rst_ni,
+      .push_i (ready_push),
+      .data_i (ready_entry),
+      .full_o (ready_full),
+      .pop_i  (fill_take),
+      .data_o (fill_o),
+      .empty_o(ready_empty),
+      .count_o(ready_count_unused)
+  );
+
+  assign fill_valid_o = !ready_empty;
+
+  // tags are released once their whole response has been seen
+  assign tag_release_o = complete || ack_ok;
+  assign tag_release_tag_o = in_q.tag;
+
+  // credit return, one per cycle
+  always_comb begin
+    free_credits = '0;
+    for (int unsigned l = 0; l < States; l++) begin
+      if (d_rsp_free_i && d_rsp_line_i == rsp_idx_t'(l)) free_credits = credited_q[l];
+    end
+  end
+
+  assign link_rsp_credit_o = pending_q != '0;
+
+  always_comb begin
+    pending_d = pending_q + CreditW'(free_credits) - CreditW'(link_rsp_credit_o);
+    if (in_valid_q && credited && !accept) pending_d = pending_d + 1'b1;
+  end
+
+  // error events
+  always_comb begin
+    err_d = '0;
+    err_d.line = '0;
+    if (in_valid_q) begin
+      if (in_over_q || start_no_line) begin
+        err_d.valid = 1'b1;
+        err_d.cause = ERR_LINK_CREDIT;
+      end else if (drop) begin
+        err_d.valid = 1'b1;
+        err_d.cause = ERR_LINK_TAG;
+      end else if (in_q.error) begin
+        err_d.valid = 1'b1;
+        err_d.cause = is_data ? ERR_LINK_DATA : ERR_LINK_ACK;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q   <= '0;
+      ack_valid_o <= 1'b0;
+      ack_tag_o   <= '0;
+      ack_error_o <= 1'b0;
+      err_o       <= '0;
+    end else begin
+      pending_q   <= pending_d;
+      ack_valid_o <= ack_ok;
+      err_o       <= err_d;
+      if (ack_ok) begin
+        ack_tag_o   <= in_q.tag;
+        ack_error_o <= in_q.error || in_over_q;
+      end
+    end
+  end
+
+  `AL1_ASSERT_INIT(LinesFitIndex, States <= (1 << RspIdxW))
+  `AL1_ASSERT_INIT(BeatsFitField, LinkBeats >= 1 && LinkBeats <= MaxLinkBeats)
+  `AL1_ASSERT_INIT(TagsFitIndex, Mshrs <= TagSpace && WriteTags <= TagSpace)
+
+  // handshakes
+  `AL1_ASSERT_KNOWN(RspValidKnown, link_rsp_valid_i)
+  `AL1_ASSERT(RspBeatKnown, link_rsp_valid_i |-> !$isunknown(link_rsp_i))
+  `AL1_ASSERT_KNOWN(FillReadyKnown, fill_ready_i)
+  `AL1_ASSERT(FillReadyWithValid, fill_ready_i |-> fill_valid_o)
+  `AL1_ASSERT(FillStable, fill_valid_o && !fill_ready_i |=> fill_valid_o && $stable(fill_o))
+  `AL1_ASSERT_KNOWN(FreeKnown, d_rsp_free_i)
+  `AL1_ASSERT(FreeIssuedLine,
+              d_rsp_free_i |-> 32'(d_rsp_line_i) < States && state_q[d_rsp_line_i] == LINE_ISSUED)
+  `AL1_ASSERT_NEVER(ReadyOverflow, ready_push && ready_full)
+  `AL1_ASSERT(OfferedLineReady, fill_valid_o |-> state_q[fill_o.line] == LINE_READY)
+
+  // credit accounting
+  `AL1_ASSERT(L2CreditsBounded, l2_credits_q <= CreditW'(Credits))
+  `AL1_ASSERT(PendingBounded, pending_q <= CreditW'(Credits))
+  `AL1_ASSERT(NoPendingUnderflow, !(link_rsp_credit_o && pending_q == '0))
+
+`ifndef SYNTHESIS
+  logic [CreditW+2:0] held_sum;
+  always_comb begin
+    held_sum = (CreditW + 3)'(l2_credits_q) + (CreditW + 3)'(pending_q)
+             + (CreditW + 3)'(in_valid_q && !in_over_q);
+    for (int unsigned l = 0; l < States; l++) begin
+      held_sum = held_sum + (CreditW + 3)'(credited_q[l]);
+    end
+  end
+  `AL1_ASSERT(CreditsConserved, held_sum == (CreditW + 3)'(Credits))
+`endif
+
+  // assembly
+  `AL1_ASSERT(AssemblyLineFilling, asm_active_q |-> state_q[asm_line_q] == LINE_FILLING)
+  `AL1_ASSERT(TagReleaseKnown, tag_release_o |-> !$isunknown(tag_release_tag_o))
+
+endmodule
