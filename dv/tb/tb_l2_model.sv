@@ -1,0 +1,785 @@
+module tb_l2_model
+  import al1_pkg::*;
+#(
+    parameter  int unsigned LinkBytes  = 64,
+    parameter  int unsigned ReqCredits = 8,
+    parameter  int unsigned WdCredits  = 8,
+    parameter  int unsigned RspCredits = 12,
+    localparam int unsigned LinkBits   = LinkBytes * 8,
+    localparam int unsigned LinkBeats  = LineBytes / LinkBytes
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic      link_req_valid_i,
+    input  link_req_t link_req_i,
+    output logic      link_req_credit_o,
+
+    input  logic                 link_wd_valid_i,
+    input  logic [ LinkBits-1:0] link_wd_data_i,
+    input  logic [LinkBytes-1:0] link_wd_mask_i,
+    input  logic                 link_wd_last_i,
+    output logic                 link_wd_credit_o,
+
+    output logic                     link_rsp_valid_o,
+    output link_rsp_t                link_rsp_o,
+    output logic      [LinkBits-1:0] link_rsp_data_o,
+    input  logic                     link_rsp_credit_i,
+
+    output logic       wr_valid_o,
+    output line_addr_t wr_line_o,
+    output byte_mask_t wr_mask_o,
+    output line_data_t wr_data_o,
+    output logic       wr_remote_o,
+
+    output logic       rd_valid_o,
+    output line_addr_t rd_line_o,
+    output line_data_t rd_data_o,
+
+    output int unsigned errors_o
+);
+
+  typedef logic [63:0] cycle_t;
+
+  // one request taken from the link and not yet performed
+  typedef struct packed {
+    logic [2:0]  kind;
+    link_tag_t   tag;
+    line_addr_t  line;
+    logic [3:0]  amo;
+    logic        amo_wide;
+    cycle_t      arrival;
+    cycle_t      perform_at;
+    cycle_t      min_rsp_at;
+    logic [31:0] seq;
+    logic [31:0] beats;
+    logic        data_done;
+    line_data_t  data;
+    byte_mask_t  mask;
+  } pending_t;
+
+  // one response waiting for the response channel
+  typedef struct packed {
+    link_tag_t  tag;
+    logic       is_data;
+    logic       error;
+    line_data_t data;
+    cycle_t     send_at;
+  } response_t;
+
+  // work posted by the remote compute unit tasks
+  typedef struct packed {
+    logic       reduce;
+    line_addr_t line;
+    byte_mask_t mask;
+    line_data_t data;
+    logic [3:0] amo;
+    logic       amo_wide;
+  } remote_op_t;
+
+  // knobs
+  int unsigned                latency_lo = 4;
+  int unsigned                latency_hi = 40;
+  bit                         in_order_rsp = 1'b0;
+  int unsigned                credit_delay_lo = 0;
+  int unsigned                credit_delay_hi = 0;
+  int unsigned                rsp_gap_permille = 0;
+  int unsigned                read_error_permille = 0;
+  int unsigned                ack_error_permille = 0;
+  int unsigned                unknown_tag_permille = 0;
+  int unsigned                read_tags = 1 << LinkIdxW;
+  int unsigned                write_tags = 1 << LinkIdxW;
+  bit                         overcredit_armed = 1'b0;
+
+  // statistics, readable by the testbench
+  int unsigned                reads_performed = 0;
+  int unsigned                writes_performed = 0;
+  int unsigned                remote_writes_performed = 0;
+  int unsigned                requests_taken = 0;
+  int unsigned                beats_sent = 0;
+  int unsigned                read_errors_injected = 0;
+  int unsigned                ack_errors_injected = 0;
+  int unsigned                unknown_tags_injected = 0;
+  int unsigned                overcredits_injected = 0;
+
+  // golden memory and link state
+  line_data_t                 memory                      [line_addr_t];
+  pending_t                   pending                     [int unsigned];
+  int unsigned                arrival_order               [          $];
+  int unsigned                awaiting_data               [          $];
+  int unsigned                next_id;
+  int unsigned                line_next_seq               [line_addr_t];
+  int unsigned                line_done_seq               [line_addr_t];
+  int unsigned                tag_busy                    [ link_tag_t];
+  response_t                  responses                   [          $];
+  response_t                  current;
+  bit                         current_active;
+  int unsigned                current_beat;
+  cycle_t                     req_credit_due              [          $];
+  cycle_t                     wd_credit_due               [          $];
+  int unsigned                l1_req_credits;
+  int unsigned                l1_wd_credits;
+  int unsigned                rsp_credits;
+  cycle_t                     cycle;
+  int unsigned                error_count = 0;
+  bit                         was_in_reset;
+
+  remote_op_t                 remote_queue                [          $];
+  int unsigned                remote_posted = 0;
+  int unsigned                remote_applied = 0;
+
+  // response beat staged at the clock edge and driven at the falling edge
+  logic                       stage_valid;
+  link_rsp_t                  stage_rsp;
+  logic        [LinkBits-1:0] stage_data;
+  logic                       stage_unknown;
+  link_tag_t                  stage_alt_tag;
+
+  assign errors_o = error_count;
+
+  // knob tasks
+  task automatic set_fixed_latency(int cycles);
+    latency_lo   = (cycles < 1) ? 1 : cycles;
+    latency_hi   = latency_lo;
+    in_order_rsp = 1'b1;
+  endtask
+
+  task automatic set_random_latency(int lo, int hi);
+    latency_lo   = (lo < 1) ? 1 : lo;
+    latency_hi   = (hi < int'(latency_lo)) ? latency_lo : hi;
+    in_order_rsp = 1'b0;
+  endtask
+
+  task automatic set_credit_delay(int lo, int hi);
+    credit_delay_lo = (lo < 0) ? 0 : lo;
+    credit_delay_hi = (hi < int'(credit_delay_lo)) ? credit_delay_lo : hi;
+  endtask
+
+  task automatic set_rsp_gap_rate(int permille);
+    rsp_gap_permille = permille;
+  endtask
+
+  task automatic set_read_error_rate(int permille);
+    read_error_permille = permille;
+  endtask
+
+  task automatic set_ack_error_rate(int permille);
+    ack_error_permille = permille;
+  endtask
+
+  task automatic set_unknown_tag_rate(int permille);
+    unknown_tag_permille = permille;
+  endtask
+
+  task automatic set_tag_limits(int reads, int writes);
+    read_tags  = reads;
+    write_tags = writes;
+  endtask
+
+  task automatic inject_overcredit();
+    overcredit_armed = 1'b1;
+  endtask
+
+  function automatic bit overcredit_pending();
+    return overcredit_armed;
+  endfunction
+
+  // every request answered, every beat credit back, no remote work left
+  function automatic bit idle();
+    return pending.num() == 0 && responses.size() == 0 && !current_active &&
+        rsp_credits == RspCredits && remote_queue.size() == 0;
+  endfunction
+
+  function automatic int unsigned rsp_credits_held();
+    return rsp_credits;
+  endfunction
+
+  // untouched lines read as a hash of the word address
+  function automatic logic [31:0] initial_word(line_addr_t line, int unsigned word);
+    /* verilator no_inline_task */
+    logic [63:0] x;
+    x = 64'({line, 5'(word)});
+    x = x ^ (x >> 33);
+    x = x * 64'hff51afd7ed558ccd;
+    x = x ^ (x >> 33);
+    x = x * 64'hc4ceb9fe1a85ec53;
+    x = x ^ (x >> 33);
+    return x[31:0];
+  endfunction
+
+  function automatic line_data_t initial_line(line_addr_t line);
+    /* verilator no_inline_task */
+    line_data_t data;
+    for (int unsigned k = 0; k < LineWords; k++) begin
+      data[32*k+:32] = initial_word(line, k);
+    end
+    return data;
+  endfunction
+
+  function automatic line_data_t peek(line_addr_t line);
+    if (memory.exists(line)) return memory[line];
+    return initial_line(line);
+  endfunction
+
+  // Remote compute unit. Each task returns at the falling edge after its write was applied, so
+  // that a caller driving signals at once does not race the rising edge.
+  task automatic remote_write(line_addr_t line, byte_mask_t mask, line_data_t data);
+    remote_op_t  op;
+    int unsigned ticket;
+    op = '{reduce: 1'b0, line: line, mask: mask, data: data, amo: '0, amo_wide: 1'b0};
+    ticket = remote_posted;
+    remote_posted++;
+    remote_queue.push_back(op);
+    while (remote_applied <= ticket) @(posedge clk_i);
+    @(negedge clk_i);
+  endtask
+
+  task automatic remote_reduce(line_addr_t line, byte_mask_t mask, amo_e amo, logic wide,
+                               line_data_t operands);
+    remote_op_t  op;
+    int unsigned ticket;
+    op = '{reduce: 1'b1, line: line, mask: mask, data: operands, amo: amo, amo_wide: wide};
+    ticket = remote_posted;
+    remote_posted++;
+    remote_queue.push_back(op);
+    while (remote_applied <= ticket) @(posedge clk_i);
+    @(negedge clk_i);
+  endtask
+
+  // random helpers
+  function automatic int unsigned pick(int unsigned lo, int unsigned hi);
+    if (hi <= lo) return lo;
+    return lo + ($urandom % (hi - lo + 1));
+  endfunction
+
+  function automatic bit chance(int unsigned permille);
+    if (permille == 0) return 1'b0;
+    return ($urandom % 1000) < permille;
+  endfunction
+
+  function automatic void violation(string what);
+    error_count++;
+    $error("tb_l2_model: %s (cycle %0d)", what, cycle);
+  endfunction
+
+  function automatic bit is_write_kind(logic [2:0] kind);
+    return kind == LINK_WRITE || kind == LINK_REDUCE || kind == LINK_ATOMIC;
+  endfunction
+
+  function automatic bit is_line_kind(logic [2:0] kind);
+    return kind == LINK_READ || is_write_kind(kind);
+  endfunction
+
+  // integer operations of reductions and atomics
+  function automatic logic [63:0] amo_op(logic [3:0] amo, logic wide, logic [63:0] a,
+                                         logic [63:0] b);
+    /* verilator no_inline_task */
+    logic [63:0] r;
+    logic signed [63:0] sa;
+    logic signed [63:0] sb;
+    if (!wide) begin
+      a  = {32'b0, a[31:0]};
+      b  = {32'b0, b[31:0]};
+      sa = {{32{a[31]}}, a[31:0]};
+      sb = {{32{b[31]}}, b[31:0]};
+    end else begin
+      sa = a;
+      sb = b;
+    end
+    case (amo)
+      AMO_ADD:  r = a + b;
+      AMO_SMIN: r = (sa < sb) ? a : b;
+      AMO_SMAX: r = (sa > sb) ? a : b;
+      AMO_UMIN: r = (a < b) ? a : b;
+      AMO_UMAX: r = (a > b) ? a : b;
+      AMO_AND:  r = a & b;
+      AMO_OR:   r = a | b;
+      AMO_XOR:  r = a ^ b;
+      default:  r = a;
+    endcase
+    return r;
+  endfunction
+
+  // applies an operation to every whole enabled word (or word pair); partial ones are counted
+  function automatic line_data_t amo_line(line_data_t old, byte_mask_t mask, line_data_t operands,
+                                          logic [3:0] amo, logic wide, output byte_mask_t done,
+                                          output int unsigned partial);
+    /* verilator no_inline_task */
+    line_data_t result;
+    logic [63:0] r;
+    result  = old;
+    done    = '0;
+    partial = 0;
+    if (wide) begin
+      for (int unsigned e = 0; e < LineBytes / 8; e++) begin
+        if (mask[8*e+:8] == 8'h00) continue;
+        if (mask[8*e+:8] != 8'hff) begin
+          partial++;
+          continue;
+        end
+        result[64*e+:64] = amo_op(amo, 1'b1, old[64*e+:64], operands[64*e+:64]);
+        done[8*e+:8] = 8'hff;
+      end
+    end else begin
+      for (int unsigned e = 0; e < LineWords; e++) begin
+        if (mask[4*e+:4] == 4'h0) continue;
+        if (mask[4*e+:4] != 4'hf) begin
+          partial++;
+          continue;
+        end
+        r = amo_op(amo, 1'b0, {32'b0, old[32*e+:32]}, {32'b0, operands[32*e+:32]});
+        result[32*e+:32] = r[31:0];
+        done[4*e+:4] = 4'hf;
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic line_data_t merge_bytes(line_data_t old, byte_mask_t mask, line_data_t data);
+    /* verilator no_inline_task */
+    line_data_t result;
+    result = old;
+    for (int unsigned b = 0; b < LineBytes; b++) begin
+      if (mask[b]) result[8*b+:8] = data[8*b+:8];
+    end
+    return result;
+  endfunction
+
+  // reset of the link side; golden memory and remote work survive
+  function automatic void reset_link();
+    pending.delete();
+    arrival_order.delete();
+    awaiting_data.delete();
+    line_next_seq.delete();
+    line_done_seq.delete();
+    tag_busy.delete();
+    responses.delete();
+    req_credit_due.delete();
+    wd_credit_due.delete();
+    current_active = 1'b0;
+    current_beat   = 0;
+    l1_req_credits = ReqCredits;
+    l1_wd_credits  = WdCredits;
+    rsp_credits    = RspCredits;
+    stage_valid    = 1'b0;
+    stage_unknown  = 1'b0;
+  endfunction
+
+  // request channel
+  function automatic void take_request();
+    pending_t    entry;
+    logic [2:0]  kind;
+    link_tag_t   tag;
+    int unsigned latency;
+
+    if (l1_req_credits == 0) violation("request sent without a request credit");
+    else l1_req_credits--;
+    req_credit_due.push_back(cycle + cycle_t'(pick(credit_delay_lo, credit_delay_hi)));
+    requests_taken++;
+
+    kind = link_req_i.kind;
+    tag  = link_req_i.tag;
+    if (kind > LINK_SYS_REL) begin
+      violation($sformatf("unknown request kind %0d", kind));
+      return;
+    end
+    if (kind == LINK_READ) begin
+      if (tag[LinkTagW-1] || 32'(tag[LinkIdxW-1:0]) >= read_tags) begin
+        violation($sformatf("READ tag 0x%0h out of range", tag));
+      end
+    end else if (!tag[LinkTagW-1] || 32'(tag[LinkIdxW-1:0]) >= write_tags) begin
+      violation($sformatf("write-pool tag 0x%0h out of range for kind %0d", tag, kind));
+    end
+    if ((kind == LINK_REDUCE || kind == LINK_ATOMIC) && link_req_i.amo > AMO_XOR) begin
+      violation($sformatf("unknown atomic opcode %0d", link_req_i.amo));
+    end
+    if (tag_busy.exists(tag)) begin
+      violation($sformatf("tag 0x%0h reused while outstanding", tag));
+      tag_busy[tag]++;
+    end else begin
+      tag_busy[tag] = 1;
+    end
+
+    latency = pick(latency_lo, latency_hi);
+    entry = '0;
+    entry.kind = kind;
+    entry.tag = tag;
+    entry.line = link_req_i.line;
+    entry.amo = link_req_i.amo;
+    entry.amo_wide = link_req_i.amo_wide;
+    entry.arrival = cycle;
+    entry.data_done = !is_write_kind(kind);
+    if (is_line_kind(kind)) begin
+      entry.perform_at = cycle + cycle_t'(latency) - 1;
+      entry.min_rsp_at = entry.perform_at;
+      if (!line_next_seq.exists(entry.line)) begin
+        line_next_seq[entry.line] = 0;
+        line_done_seq[entry.line] = 0;
+      end
+      entry.seq = line_next_seq[entry.line];
+      line_next_seq[entry.line]++;
+    end else begin
+      // system messages are performed on arrival, so they precede every later request
+      entry.perform_at = cycle;
+      entry.min_rsp_at = cycle + cycle_t'(latency) - 1;
+    end
+
+    pending[next_id] = entry;
+    arrival_order.push_back(next_id);
+    if (is_write_kind(kind)) awaiting_data.push_back(next_id);
+    next_id++;
+  endfunction
+
+  // write-data channel
+  function automatic void take_beat();
+    int unsigned id;
+    pending_t    entry;
+    int unsigned beat;
+
+    if (l1_wd_credits == 0) violation("write-data beat sent without a credit");
+    else l1_wd_credits--;
+    wd_credit_due.push_back(cycle + cycle_t'(pick(credit_delay_lo, credit_delay_hi)));
+
+    if (awaiting_data.size() == 0) begin
+      violation("write data without a matching request");
+      return;
+    end
+    id    = awaiting_data[0];
+    entry = pending[id];
+    beat  = entry.beats;
+    entry.data[beat*LinkBits+:LinkBits] = link_wd_data_i;
+    entry.mask[beat*LinkBytes+:LinkBytes] = link_wd_mask_i;
+    entry.beats++;
+    if (link_wd_last_i && beat != LinkBeats - 1) begin
+      violation($sformatf("last flag on beat %0d of %0d (tag 0x%0h)", beat, LinkBeats, entry.tag));
+      entry.data_done = 1'b1;
+    end else if (!link_wd_last_i && beat == LinkBeats - 1) begin
+      violation($sformatf(
+                "beat %0d of %0d without the last flag (tag 0x%0h)", beat, LinkBeats, entry.tag));
+      entry.data_done = 1'b1;
+    end else if (beat == LinkBeats - 1) begin
+      entry.data_done = 1'b1;
+    end
+    if (entry.data_done) void'(awaiting_data.pop_front());
+    pending[id] = entry;
+  endfunction
+
+  function automatic void queue_response(link_tag_t tag, bit is_data, bit error, line_data_t data,
+                                         cycle_t send_at);
+    response_t response;
+    response.tag     = tag;
+    response.is_data = is_data;
+    response.error   = error;
+    response.data    = data;
+    response.send_at = send_at;
+    responses.push_back(response);
+  endfunction
+
+  // performs one request; returns the ports it used
+  task automatic perform(pending_t entry, output bit used_read, output bit used_write);
+    line_data_t  old;
+    line_data_t  result;
+    byte_mask_t  done;
+    int unsigned partial;
+    bit          error;
+    cycle_t      send_at;
+
+    used_read  = 1'b0;
+    used_write = 1'b0;
+    send_at    = (entry.min_rsp_at > cycle) ? entry.min_rsp_at : cycle;
+    case (entry.kind)
+      LINK_READ: begin
+        error = chance(read_error_permille);
+        if (error) begin
+          read_errors_injected++;
+          queue_response(entry.tag, 1'b1, 1'b1, '0, send_at);
+        end else begin
+          old = peek(entry.line);
+          rd_valid_o <= 1'b1;
+          rd_line_o  <= entry.line;
+          rd_data_o  <= old;
+          used_read = 1'b1;
+          reads_performed++;
+          queue_response(entry.tag, 1'b1, 1'b0, old, send_at);
+        end
+      end
+      LINK_WRITE, LINK_REDUCE: begin
+        error = chance(ack_error_permille);
+        if (error) begin
+          ack_errors_injected++;
+        end else begin
+          old = peek(entry.line);
+          if (entry.kind == LINK_WRITE) begin
+            result = merge_bytes(old, entry.mask, entry.data);
+            done   = entry.mask;
+          end else begin
+            result =
+                amo_line(old, entry.mask, entry.data, entry.amo, entry.amo_wide, done, partial);
+            if (partial != 0) begin
+              violation($sformatf(
+                        "REDUCE tag 0x%0h with %0d partly enabled elements", entry.tag, partial));
+            end
+          end
+          memory[entry.line] = result;
+          wr_valid_o  <= 1'b1;
+          wr_line_o   <= entry.line;
+          wr_mask_o   <= done;
+          wr_data_o   <= result;
+          wr_remote_o <= 1'b0;
+          used_write = 1'b1;
+          writes_performed++;
+        end
+        queue_response(entry.tag, 1'b0, error, '0, send_at);
+      end
+      LINK_ATOMIC: begin
+        error = chance(read_error_permille);
+        if (error) begin
+          read_errors_injected++;
+          queue_response(entry.tag, 1'b1, 1'b1, '0, send_at);
+        end else begin
+          old    = peek(entry.line);
+          result = amo_line(old, entry.mask, entry.data, entry.amo, entry.amo_wide, done, partial);
+          if (partial != 0) begin
+            violation($sformatf(
+                      "ATOMIC tag 0x%0h with %0d partly enabled elements", entry.tag, partial));
+          end
+          memory[entry.line] = result;
+          rd_valid_o  <= 1'b1;
+          rd_line_o   <= entry.line;
+          rd_data_o   <= old;
+          wr_valid_o  <= 1'b1;
+          wr_line_o   <= entry.line;
+          wr_mask_o   <= done;
+          wr_data_o   <= result;
+          wr_remote_o <= 1'b0;
+          used_read  = 1'b1;
+          used_write = 1'b1;
+          reads_performed++;
+          writes_performed++;
+          queue_response(entry.tag, 1'b1, 1'b0, old, send_at);
+        end
+      end
+      default: begin
+        queue_response(entry.tag, 1'b0, 1'b0, '0, send_at);
+      end
+    endcase
+  endtask
+
+  // performs in arrival order whatever is due, one read and one write port per cycle
+  task automatic perform_due();
+    bit          read_busy;
+    bit          write_busy;
+    bit          older_write;
+    bit          used_read;
+    bit          used_write;
+    int unsigned keep        [$];
+    int unsigned id;
+    pending_t    entry;
+
+    read_busy   = 1'b0;
+    write_busy  = 1'b0;
+    older_write = 1'b0;
+    foreach (arrival_order[i]) begin
+      bit blocked;
+      id      = arrival_order[i];
+      entry   = pending[id];
+      blocked = cycle < entry.perform_at || !entry.data_done;
+      if (is_line_kind(entry.kind) && line_done_seq[entry.line] != entry.seq) blocked = 1'b1;
+      if (entry.kind == LINK_SYS_REL && older_write) blocked = 1'b1;
+      if ((entry.kind == LINK_READ || entry.kind == LINK_ATOMIC) && read_busy) blocked = 1'b1;
+      if (is_write_kind(entry.kind) && write_busy) blocked = 1'b1;
+      if (blocked) begin
+        if (is_write_kind(entry.kind)) older_write = 1'b1;
+        keep.push_back(id);
+        continue;
+      end
+      perform(entry, used_read, used_write);
+      read_busy  = read_busy | used_read;
+      write_busy = write_busy | used_write;
+      if (is_write_kind(entry.kind)) write_busy = 1'b1;
+      if (is_line_kind(entry.kind)) line_done_seq[entry.line]++;
+      pending.delete(id);
+    end
+    arrival_order = keep;
+
+    // remote work takes a cycle without a write of this L1
+    if (!write_busy && remote_queue.size() != 0) begin
+      remote_op_t  op;
+      line_data_t  result;
+      byte_mask_t  done;
+      int unsigned partial;
+      op = remote_queue.pop_front();
+      if (op.reduce) begin
+        result = amo_line(peek(op.line), op.mask, op.data, op.amo, op.amo_wide, done, partial);
+        if (partial != 0) $error("tb_l2_model: remote_reduce with partly enabled elements");
+      end else begin
+        result = merge_bytes(peek(op.line), op.mask, op.data);
+        done   = op.mask;
+      end
+      memory[op.line] = result;
+      wr_valid_o  <= 1'b1;
+      wr_line_o   <= op.line;
+      wr_mask_o   <= done;
+      wr_data_o   <= result;
+      wr_remote_o <= 1'b1;
+      remote_applied++;
+      remote_writes_performed++;
+    end
+  endtask
+
+  // two write-pool tags that neither side holds, the second a spare
+  function automatic bit free_write_tags(output link_tag_t first, output link_tag_t second);
+    link_tag_t   candidates[$];
+    int unsigned k;
+    for (int unsigned index = 0; index < write_tags; index++) begin
+      link_tag_t tag;
+      tag = write_tag(LinkIdxW'(index));
+      if (!tag_busy.exists(tag)) candidates.push_back(tag);
+    end
+    if (candidates.size() < 2) return 1'b0;
+    k     = $urandom % candidates.size();
+    first = candidates[k];
+    candidates.delete(k);
+    second = candidates[$urandom%candidates.size()];
+    return 1'b1;
+  endfunction
+
+  // response channel, one beat per cycle
+  function automatic void send_beat();
+    int unsigned ready  [$];
+    link_tag_t   first;
+    link_tag_t   second;
+    int unsigned choice;
+    bit          beyond;
+
+    stage_valid   = 1'b0;
+    stage_unknown = 1'b0;
+
+    if (!current_active) begin
+      if (rsp_credits > 0 && chance(unknown_tag_permille) && free_write_tags(first, second)) begin
+        stage_valid   = 1'b1;
+        stage_unknown = 1'b1;
+        stage_rsp     = '{tag: first, kind: LINK_RSP_ACK, error: 1'b0, beat: '0};
+        stage_data    = '0;
+        stage_alt_tag = second;
+        rsp_credits--;
+        unknown_tags_injected++;
+        beats_sent++;
+        return;
+      end
+      foreach (responses[i]) begin
+        if (responses[i].send_at <= cycle) ready.push_back(i);
+      end
+      if (ready.size() == 0) return;
+      choice  = in_order_rsp ? ready[0] : ready[$urandom%ready.size()];
+      current = responses[choice];
+      responses.delete(choice);
+      current_active = 1'b1;
+      current_beat   = 0;
+    end
+
+    if (chance(rsp_gap_permille)) return;
+    beyond = rsp_credits == 0;
+    if (beyond && !(overcredit_armed && current.is_data)) return;
+
+    stage_valid = 1'b1;
+    stage_rsp = '{
+        tag: current.tag,
+        kind: current.is_data ? LINK_RSP_DATA : LINK_RSP_ACK,
+        error: current.error,
+        beat: LinkBeatW'(current_beat)
+    };
+    stage_data = current.is_data ? current.data[current_beat*LinkBits+:LinkBits] : '0;
+    beats_sent++;
+    if (beyond) begin
+      overcredit_armed = 1'b0;
+      overcredits_injected++;
+    end else begin
+      rsp_credits--;
+    end
+
+    current_beat++;
+    if (!current.is_data || current_beat == LinkBeats) begin
+      current_active = 1'b0;
+      if (tag_busy.exists(current.tag)) begin
+        if (tag_busy[current.tag] > 1) tag_busy[current.tag]--;
+        else tag_busy.delete(current.tag);
+      end
+    end
+  endfunction
+
+  // credit returns, one per channel per cycle
+  task automatic return_credits();
+    link_req_credit_o <= 1'b0;
+    link_wd_credit_o  <= 1'b0;
+    if (req_credit_due.size() != 0 && req_credit_due[0] <= cycle) begin
+      void'(req_credit_due.pop_front());
+      link_req_credit_o <= 1'b1;
+      l1_req_credits++;
+    end
+    if (wd_credit_due.size() != 0 && wd_credit_due[0] <= cycle) begin
+      void'(wd_credit_due.pop_front());
+      link_wd_credit_o <= 1'b1;
+      l1_wd_credits++;
+    end
+  endtask
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_link();
+      link_req_credit_o <= 1'b0;
+      link_wd_credit_o  <= 1'b0;
+      wr_valid_o        <= 1'b0;
+      wr_remote_o       <= 1'b0;
+      rd_valid_o        <= 1'b0;
+    end else begin
+      cycle++;
+      wr_valid_o  <= 1'b0;
+      wr_remote_o <= 1'b0;
+      rd_valid_o  <= 1'b0;
+
+      if (link_rsp_credit_i) begin
+        if (rsp_credits >= RspCredits) violation("response credit returned beyond the beats sent");
+        else rsp_credits++;
+      end
+      if (link_req_valid_i) take_request();
+      if (link_wd_valid_i) take_beat();
+      perform_due();
+      send_beat();
+      return_credits();
+    end
+  end
+
+  // No transfer may be offered during reset. The first edge of a reset is skipped because the
+  // design's own reset is applied at that same edge.
+  always @(posedge clk_i) begin
+    if (!rst_ni && was_in_reset && (link_req_valid_i || link_wd_valid_i)) begin
+      violation("link transfer offered during reset");
+    end
+    was_in_reset <= !rst_ni;
+  end
+
+  // The beat is driven at the falling edge so that a request the L1 put on the link at this
+  // rising edge is visible: an injected unknown tag must not match the tag that request holds.
+  always @(negedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_rsp_valid_o <= 1'b0;
+      link_rsp_o       <= '0;
+      link_rsp_data_o  <= '0;
+    end else begin
+      link_rsp_valid_o <= stage_valid;
+      link_rsp_o       <= stage_rsp;
+      link_rsp_data_o  <= stage_data;
+      if (stage_valid && stage_unknown && link_req_valid_i && link_req_i.tag == stage_rsp.tag) begin
+        link_rsp_o.tag <= stage_alt_tag;
+      end
+    end
+  end
+
+  initial begin
+    cycle   = 0;
+    next_id = 0;
+    reset_link();
+  end
+
+endmodule

@@ -1,0 +1,661 @@
+module tb_ref_model
+  import al1_pkg::*;
+#(
+    parameter int unsigned Waves = 32,
+    parameter int unsigned AcqLatency = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // front side
+    input logic req_valid_i,
+    input logic req_ready_i,
+    input req_t req_i,
+    input logic rsp_valid_i,
+    input logic rsp_ready_i,
+    input rsp_t rsp_i,
+    input logic acq_cpl_valid_i,
+    input logic acq_cpl_ready_i,
+    input cpl_t acq_cpl_i,
+    input logic rel_cpl_valid_i,
+    input logic rel_cpl_ready_i,
+    input cpl_t rel_cpl_i,
+
+    // link, as seen between the block and the L2 model
+    input logic      link_req_valid_i,
+    input link_req_t link_req_i,
+    input logic      link_rsp_valid_i,
+    input link_rsp_t link_rsp_i,
+    input logic      link_rsp_credit_i,
+
+    // writes and reads performed by the L2 model
+    input logic        wr_valid_i,
+    input line_addr_t  wr_line_i,
+    input byte_mask_t  wr_mask_i,
+    input line_data_t  wr_data_i,
+    input logic        wr_remote_i,
+    input int unsigned l2_errors_i
+);
+
+  localparam int unsigned WaveSlots = 1 << WaveW;
+
+  typedef enum logic [1:0] {
+    VER_INIT   = 2'd0,
+    VER_LOCAL  = 2'd1,
+    VER_REMOTE = 2'd2
+  } ver_kind_e;
+
+  // one value of one byte; t_l2 is the cycle it reached L2 (-1 while only in the L1)
+  typedef struct packed {
+    logic [7:0] value;
+    ver_kind_e  kind;
+    logic [5:0] wave;
+    longint     seq;
+    longint     t_vis;
+    longint     t_l2;
+  } version_t;
+
+  typedef version_t version_q_t[$];
+
+  typedef struct packed {
+    longint     seq;
+    longint     t_acc;
+    longint     acq_seq;
+    line_addr_t line;
+    byte_mask_t mask;
+    logic       illegal;
+    logic       system;
+  } load_t;
+
+  typedef struct packed {
+    longint seq;
+    longint t_acc;
+    logic   illegal;
+    scope_e scope;
+  } sync_t;
+
+  typedef struct packed {
+    logic [5:0] wave;
+    int         remaining;
+  } store_t;
+
+  typedef load_t load_q_t[$];
+  typedef sync_t sync_q_t[$];
+
+  // byte histories, keyed by line * LineBytes + byte, in coherence order
+  version_q_t history[longint];
+  int unsigned first_pending[longint];
+  line_addr_t lines[$];
+  bit line_known[line_addr_t];
+
+  // outstanding front-side operations per wave slot
+  load_q_t load_q[WaveSlots];
+  sync_q_t acq_q[WaveSlots];
+  sync_q_t rel_q[WaveSlots];
+  longint last_acq[WaveSlots];
+  longint acq_first_valid[longint];
+  longint acq_accept[longint];
+  store_t stores[longint];
+  bit unperformed[WaveSlots][longint];
+
+  // status visible to the tests
+  longint cycle;
+  longint seq;
+  int unsigned fail_count;
+  bit failed_reported;
+  int unsigned load_responses;
+  int unsigned error_responses;
+  int unsigned acq_done[WaveSlots];
+  int unsigned rel_done[WaveSlots];
+  int unsigned acq_max_latency;
+  int unsigned acq_checked;
+  int unsigned write_msgs[line_addr_t];
+  int unsigned sys_acq_msgs;
+  int unsigned sys_rel_msgs;
+  int unsigned sys_rel_acks;
+  int unsigned sys_rel_done;
+  int unsigned sys_acq_legal;
+  int unsigned sys_rel_legal;
+  longint rsp_data_beats;
+  longint rsp_beats;
+  longint rsp_credits_returned;
+  longint last_progress;
+
+  // knobs
+  bit allow_load_error;
+  bit allow_rel_error;
+  bit check_acq_latency;
+  longint acq_ready_low;
+
+  bit sys_rel_tag[link_tag_t];
+  int unsigned l2_errors_seen;
+
+  logic rsp_hold_q;
+  rsp_t rsp_held_q;
+  logic acq_hold_q;
+  cpl_t acq_held_q;
+  logic rel_hold_q;
+  cpl_t rel_held_q;
+
+  initial begin
+    cycle = 0;
+    seq = 0;
+    fail_count = 0;
+    failed_reported = 0;
+    load_responses = 0;
+    error_responses = 0;
+    acq_max_latency = 0;
+    acq_checked = 0;
+    sys_acq_msgs = 0;
+    sys_rel_msgs = 0;
+    sys_rel_acks = 0;
+    sys_rel_done = 0;
+    sys_acq_legal = 0;
+    sys_rel_legal = 0;
+    rsp_data_beats = 0;
+    rsp_beats = 0;
+    rsp_credits_returned = 0;
+    last_progress = 0;
+    allow_load_error = 0;
+    allow_rel_error = 0;
+    check_acq_latency = 1;
+    acq_ready_low = 0;
+    l2_errors_seen = 0;
+    for (int w = 0; w < WaveSlots; w++) begin
+      last_acq[w] = -1;
+      acq_done[w] = 0;
+      rel_done[w] = 0;
+    end
+  end
+
+  function automatic void fail(string msg);
+    fail_count++;
+    if (!failed_reported) begin
+      failed_reported = 1;
+      $display("TEST FAILED");
+    end
+    $error("cycle %0d: %s", cycle, msg);
+  endfunction
+
+  function automatic longint key(line_addr_t line, int unsigned b);
+    return longint'(line) * LineBytes + b;
+  endfunction
+
+  function automatic logic [7:0] byte_of(line_data_t data, int unsigned b);
+    return data[8*b+:8];
+  endfunction
+
+  // a line enters the model with the value L2 holds before this L1 touches it
+  function automatic void init_line(line_addr_t line, line_data_t data);
+    version_t v;
+    if (line_known.exists(line)) return;
+    line_known[line] = 1;
+    lines.push_back(line);
+    for (int unsigned b = 0; b < LineBytes; b++) begin
+      v = '{value: byte_of(data, b), kind: VER_INIT, wave: '0, seq: -1, t_vis: 0, t_l2: 0};
+      history[key(line, b)] = {v};
+      first_pending[key(line, b)] = 1;
+    end
+  endfunction
+
+  function automatic bit known(line_addr_t line);
+    return line_known.exists(line);
+  endfunction
+
+  function automatic bit illegal(req_t r);
+    return r.op > OP_RELEASE || r.scope == 2'd3 || r.wave >= Waves || r.op == OP_ATOMIC;
+  endfunction
+
+  function automatic bit returns_data(req_t r);
+    return r.op == OP_LOAD || (r.op == OP_ATOMIC && r.amo_return);
+  endfunction
+
+  function automatic int unsigned outstanding();
+    int unsigned n = 0;
+    for (int w = 0; w < WaveSlots; w++) begin
+      n += load_q[w].size() + acq_q[w].size() + rel_q[w].size();
+    end
+    return n;
+  endfunction
+
+  function automatic void dump();
+    for (int w = 0; w < WaveSlots; w++) begin
+      if (load_q[w].size() != 0) begin
+        $display("  wave %0d: %0d loads, oldest seq %0d line %h accepted at %0d", w,
+                 load_q[w].size(), load_q[w][0].seq, load_q[w][0].line, load_q[w][0].t_acc);
+      end
+      if (acq_q[w].size() != 0) begin
+        $display("  wave %0d: %0d acquires, oldest seq %0d accepted at %0d", w, acq_q[w].size(),
+                 acq_q[w][0].seq, acq_q[w][0].t_acc);
+      end
+      if (rel_q[w].size() != 0) begin
+        $display("  wave %0d: %0d releases, oldest seq %0d scope %0d accepted at %0d", w,
+                 rel_q[w].size(), rel_q[w][0].seq, rel_q[w][0].scope, rel_q[w][0].t_acc);
+      end
+    end
+  endfunction
+
+  function automatic int unsigned unperformed_stores();
+    int unsigned n = 0;
+    for (int w = 0; w < WaveSlots; w++) n += unperformed[w].num();
+    return n;
+  endfunction
+
+  // newest value of a byte in coherence order
+  function automatic logic [7:0] newest(line_addr_t line, int unsigned b);
+    longint k = key(line, b);
+    return history[k][history[k].size()-1].value;
+  endfunction
+
+  function automatic line_data_t model_line(line_addr_t line);
+    line_data_t data;
+    for (int unsigned b = 0; b < LineBytes; b++) data[8*b+:8] = newest(line, b);
+    return data;
+  endfunction
+
+  // end of test: every store performed and L2 equal to the model
+  function automatic void check_final_line(line_addr_t line, line_data_t l2_data);
+    for (int unsigned b = 0; b < LineBytes; b++) begin
+      longint k = key(line, b);
+      if (first_pending[k] != history[k].size()) begin
+        fail($sformatf(
+             "line %h byte %0d: %0d accepted stores never reached L2",
+             line,
+             b,
+             history[k].size() - first_pending[k]
+             ));
+        return;
+      end
+      if (byte_of(l2_data, b) != newest(line, b)) begin
+        fail($sformatf(
+             "line %h byte %0d: L2 holds %h, model expects %h",
+             line,
+             b,
+             byte_of(
+                 l2_data, b
+             ),
+             newest(
+                 line, b
+             )
+             ));
+        return;
+      end
+    end
+  endfunction
+
+  // accepted store: a new local version of every enabled byte
+  function automatic void accept_store(req_t r);
+    int n = 0;
+    if (!line_known.exists(r.line)) begin
+      fail($sformatf("store to line %h that the testbench never initialised", r.line));
+      return;
+    end
+    for (int unsigned b = 0; b < LineBytes; b++) begin
+      if (r.mask[b]) begin
+        version_t v;
+        v = '{
+            value: byte_of(r.data, b),
+            kind: VER_LOCAL,
+            wave: r.wave,
+            seq: seq,
+            t_vis: cycle,
+            t_l2: -1
+        };
+        history[key(r.line, b)].push_back(v);
+        n++;
+      end
+    end
+    if (n != 0) begin
+      stores[seq] = '{wave: r.wave, remaining: n};
+      unperformed[r.wave][seq] = 1;
+    end
+  endfunction
+
+  function automatic void performed(longint store_seq);
+    store_t s;
+    if (!stores.exists(store_seq)) return;
+    s = stores[store_seq];
+    s.remaining--;
+    stores[store_seq] = s;
+    if (s.remaining == 0) begin
+      unperformed[s.wave].delete(store_seq);
+      stores.delete(store_seq);
+    end
+  endfunction
+
+  // a write performed by L2
+  function automatic void l2_write(line_addr_t line, byte_mask_t mask, line_data_t data,
+                                   bit remote);
+    if (!line_known.exists(line)) begin
+      fail($sformatf("L2 performed a write to line %h that no request touched", line));
+      return;
+    end
+    for (int unsigned b = 0; b < LineBytes; b++) begin
+      longint k;
+      int unsigned fp;
+      if (!mask[b]) continue;
+      k  = key(line, b);
+      fp = first_pending[k];
+      if (remote) begin
+        version_t v;
+        v = '{
+            value: byte_of(data, b),
+            kind: VER_REMOTE,
+            wave: '0,
+            seq: -1,
+            t_vis: cycle,
+            t_l2: cycle
+        };
+        history[k].insert(fp, v);
+        first_pending[k] = fp + 1;
+      end else begin
+        int match = -1;
+        for (int i = history[k].size() - 1; i >= int'(fp); i--) begin
+          if (history[k][i].value == byte_of(data, b)) begin
+            match = i;
+            break;
+          end
+        end
+        if (match < 0) begin
+          fail($sformatf(
+               "L2 write of line %h byte %0d value %h matches no pending accepted store",
+               line,
+               b,
+               byte_of(
+                   data, b
+               )
+               ));
+          continue;
+        end
+        for (int i = fp; i <= match; i++) begin
+          version_t v = history[k][i];
+          v.t_l2 = cycle;
+          history[k][i] = v;
+          performed(v.seq);
+        end
+        first_pending[k] = match + 1;
+      end
+    end
+  endfunction
+
+  // acquire bound: the acquire has taken effect once its completion is offered, and at the
+  // latest AcqLatency cycles after its handshake
+  function automatic longint acq_bound(longint acq_seq);
+    longint bound;
+    if (acq_seq < 0) return 1;
+    bound = acq_accept[acq_seq] + AcqLatency;
+    if (acq_first_valid.exists(acq_seq) && acq_first_valid[acq_seq] < bound) begin
+      bound = acq_first_valid[acq_seq];
+    end
+    return bound;
+  endfunction
+
+  function automatic void check_load_data(load_t ld, rsp_t r);
+    longint t_a;
+    t_a = ld.system ? ld.t_acc : acq_bound(ld.acq_seq);
+    for (int unsigned lane = 0; lane < LineWords; lane++) begin
+      if (!r.lanes[lane]) continue;
+      for (int unsigned b = 4 * lane; b < 4 * lane + 4; b++) begin
+        longint k = key(ld.line, b);
+        int lower = 0;
+        bit ok = 0;
+        logic [7:0] got = byte_of(r.data, b);
+        string allowed = "";
+        for (int i = 0; i < history[k].size(); i++) begin
+          version_t v = history[k][i];
+          if ((v.t_l2 >= 0 && v.t_l2 < t_a) || (v.kind == VER_LOCAL && v.seq < ld.seq)) lower = i;
+        end
+        for (int i = lower; i < history[k].size(); i++) begin
+          version_t v = history[k][i];
+          if (v.t_vis <= cycle) begin
+            if (v.value == got) ok = 1;
+            allowed = {allowed, $sformatf(" %h", v.value)};
+          end
+        end
+        if (!ok) begin
+          fail($sformatf(
+               {
+                 "load seq %0d wave %0d line %h byte %0d returned %h, allowed%s ",
+                 "(accepted %0d, acquire bound %0d)"
+               },
+               ld.seq,
+               r.wave,
+               ld.line,
+               b,
+               got,
+               allowed,
+               ld.t_acc,
+               t_a
+               ));
+          return;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void on_request(req_t r);
+    bit bad = illegal(r);
+    seq++;
+    if (returns_data(r) || (bad && r.op == OP_LOAD)) begin
+      load_t ld;
+      ld = '{
+          seq: seq,
+          t_acc: cycle,
+          acq_seq: last_acq[r.wave],
+          line: r.line,
+          mask: r.mask,
+          illegal: bad,
+          system: r.scope == SCOPE_SYS
+      };
+      load_q[r.wave].push_back(ld);
+      if (!bad && !line_known.exists(r.line)) begin
+        fail($sformatf("load of line %h that the testbench never initialised", r.line));
+      end
+    end else if (r.op == OP_ACQUIRE) begin
+      acq_q[r.wave].push_back('{seq: seq, t_acc: cycle, illegal: bad, scope: r.scope});
+      acq_accept[seq] = cycle;
+      if (!bad) begin
+        last_acq[r.wave] = seq;
+        if (r.scope == SCOPE_SYS) sys_acq_legal++;
+      end
+    end else if (r.op == OP_RELEASE) begin
+      rel_q[r.wave].push_back('{seq: seq, t_acc: cycle, illegal: bad, scope: r.scope});
+      if (!bad && r.scope == SCOPE_SYS) sys_rel_legal++;
+    end else if (r.op == OP_STORE && !bad) begin
+      accept_store(r);
+    end
+  endfunction
+
+  function automatic void on_response(rsp_t r);
+    load_t ld;
+    load_responses++;
+    if (load_q[r.wave].size() == 0) begin
+      fail($sformatf("response for wave %0d with no outstanding load", r.wave));
+      return;
+    end
+    ld = load_q[r.wave].pop_front();
+    if (r.lanes != lanes_of(ld.mask)) begin
+      fail(
+          $sformatf(
+          "load seq %0d wave %0d: lanes %h, expected %h", ld.seq, r.wave, r.lanes, lanes_of(ld.mask)
+          ));
+    end
+    for (int unsigned lane = 0; lane < LineWords; lane++) begin
+      if ((!r.lanes[lane] || r.error) && r.data[32*lane+:32] != '0) begin
+        fail($sformatf(
+             "load seq %0d wave %0d: lane %0d carries %h, expected zero",
+             ld.seq,
+             r.wave,
+             lane,
+             r.data[32*lane+:32]
+             ));
+        break;
+      end
+    end
+    if (r.error) error_responses++;
+    if (ld.illegal) begin
+      if (!r.error)
+        fail($sformatf("illegal load seq %0d wave %0d returned without error", ld.seq, r.wave));
+    end else if (r.error) begin
+      if (!allow_load_error) begin
+        fail($sformatf("load seq %0d wave %0d line %h returned an error", ld.seq, r.wave, ld.line));
+      end
+    end else begin
+      check_load_data(ld, r);
+    end
+  endfunction
+
+  function automatic void on_acq_offer(cpl_t c);
+    sync_t  a;
+    longint latency;
+    if (acq_q[c.wave].size() == 0) begin
+      fail($sformatf("acquire completion for wave %0d with none outstanding", c.wave));
+      return;
+    end
+    a = acq_q[c.wave][0];
+    acq_first_valid[a.seq] = cycle;
+    latency = cycle - a.t_acc;
+    if (acq_ready_low < a.t_acc) begin
+      acq_checked++;
+      if (latency > acq_max_latency) acq_max_latency = latency;
+      if (check_acq_latency && latency > AcqLatency) begin
+        fail($sformatf("acquire seq %0d wave %0d took %0d cycles", a.seq, c.wave, latency));
+      end
+    end
+  endfunction
+
+  function automatic void on_acq_done(cpl_t c);
+    sync_t a;
+    if (acq_q[c.wave].size() == 0) return;
+    a = acq_q[c.wave].pop_front();
+    acq_done[c.wave]++;
+    if (c.error != a.illegal) begin
+      fail($sformatf(
+           "acquire seq %0d wave %0d completed with error %0d, expected %0d",
+           a.seq,
+           c.wave,
+           c.error,
+           a.illegal
+           ));
+    end
+  endfunction
+
+  function automatic void on_rel_offer(cpl_t c);
+    sync_t rl;
+    if (rel_q[c.wave].size() == 0) begin
+      fail($sformatf("release completion for wave %0d with none outstanding", c.wave));
+      return;
+    end
+    rl = rel_q[c.wave][0];
+    if (rl.illegal) return;
+    foreach (unperformed[c.wave][s]) begin
+      if (s < rl.seq) begin
+        fail($sformatf(
+             "release seq %0d wave %0d completes before store seq %0d reached L2", rl.seq, c.wave, s
+             ));
+      end
+      break;
+    end
+    if (rl.scope == SCOPE_SYS) begin
+      if (sys_rel_done >= sys_rel_acks) begin
+        fail($sformatf(
+             "system release seq %0d wave %0d completes before its SYS_REL ack", rl.seq, c.wave));
+      end
+      sys_rel_done++;
+    end
+  endfunction
+
+  function automatic void on_rel_done(cpl_t c);
+    sync_t rl;
+    if (rel_q[c.wave].size() == 0) return;
+    rl = rel_q[c.wave].pop_front();
+    rel_done[c.wave]++;
+    if (rl.illegal && !c.error) begin
+      fail($sformatf("illegal release seq %0d wave %0d completed without error", rl.seq, c.wave));
+    end else if (!rl.illegal && c.error && !allow_rel_error) begin
+      fail($sformatf("release seq %0d wave %0d completed with error", rl.seq, c.wave));
+    end
+  endfunction
+
+  function automatic void on_link();
+    if (link_req_valid_i) begin
+      case (link_req_i.kind)
+        LINK_WRITE: begin
+          if (write_msgs.exists(link_req_i.line)) write_msgs[link_req_i.line]++;
+          else write_msgs[link_req_i.line] = 1;
+        end
+        LINK_SYS_ACQ: sys_acq_msgs++;
+        LINK_SYS_REL: begin
+          sys_rel_msgs++;
+          sys_rel_tag[link_req_i.tag] = 1;
+        end
+        default: ;
+      endcase
+    end
+    if (link_rsp_credit_i) rsp_credits_returned++;
+    if (link_rsp_valid_i) rsp_beats++;
+    if (rsp_credits_returned > rsp_beats)
+      fail("more response credits returned than beats received");
+    if (link_rsp_valid_i) begin
+      if (link_rsp_i.kind == LINK_RSP_DATA) rsp_data_beats++;
+      else if (sys_rel_tag.exists(link_rsp_i.tag)) begin
+        sys_rel_tag.delete(link_rsp_i.tag);
+        sys_rel_acks++;
+      end
+    end
+  endfunction
+
+  // ports that hold valid until ready must keep their payload
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_hold_q <= 1'b0;
+      acq_hold_q <= 1'b0;
+      rel_hold_q <= 1'b0;
+    end else begin
+      if (rsp_hold_q && (!rsp_valid_i || rsp_i != rsp_held_q))
+        fail("response changed before ready");
+      if (acq_hold_q && (!acq_cpl_valid_i || acq_cpl_i != acq_held_q)) begin
+        fail("acquire completion changed before ready");
+      end
+      if (rel_hold_q && (!rel_cpl_valid_i || rel_cpl_i != rel_held_q)) begin
+        fail("release completion changed before ready");
+      end
+      rsp_hold_q <= rsp_valid_i && !rsp_ready_i;
+      rsp_held_q <= rsp_i;
+      acq_hold_q <= acq_cpl_valid_i && !acq_cpl_ready_i;
+      acq_held_q <= acq_cpl_i;
+      rel_hold_q <= rel_cpl_valid_i && !rel_cpl_ready_i;
+      rel_held_q <= rel_cpl_i;
+    end
+  end
+
+  // event order within a cycle: L2 effects, front side, then the outputs
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      if (req_ready_i || rsp_valid_i || acq_cpl_valid_i || rel_cpl_valid_i || link_req_valid_i) begin
+        fail("a port is active during reset");
+      end
+    end else begin
+      cycle++;
+      if (wr_valid_i) l2_write(wr_line_i, wr_mask_i, wr_data_i, wr_remote_i);
+      on_link();
+      if (!acq_cpl_ready_i) acq_ready_low = cycle;
+      if (req_valid_i && req_ready_i) on_request(req_i);
+      if (acq_cpl_valid_i && !acq_hold_q) on_acq_offer(acq_cpl_i);
+      if (rel_cpl_valid_i && !rel_hold_q) on_rel_offer(rel_cpl_i);
+      if (rsp_valid_i && rsp_ready_i) on_response(rsp_i);
+      if (acq_cpl_valid_i && acq_cpl_ready_i) on_acq_done(acq_cpl_i);
+      if (rel_cpl_valid_i && rel_cpl_ready_i) on_rel_done(rel_cpl_i);
+      if ((req_valid_i && req_ready_i) || (rsp_valid_i && rsp_ready_i) ||
+          (acq_cpl_valid_i && acq_cpl_ready_i) || (rel_cpl_valid_i && rel_cpl_ready_i) ||
+          link_req_valid_i || link_rsp_valid_i || wr_valid_i) begin
+        last_progress = cycle;
+      end
+      if (l2_errors_i != l2_errors_seen) begin
+        l2_errors_seen = l2_errors_i;
+        fail($sformatf("L2 model counts %0d link protocol violations", l2_errors_i));
+      end
+    end
+  end
+
+endmodule

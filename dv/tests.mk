@@ -1,0 +1,7 @@
+TOP_TESTS := smoke random_mix random_mix_wide dr1_store_fill dr2_pairs dr3_release dr10_illegal \
+  leader_wave evict_race sys_release_order overcredit stream_miss hit_stream acquire_latency
+
+include dv/tests_epoch.mk dv/tests_regs.mk dv/tests_atomic.mk
+
+TESTS_LARGE := $(TOP_TESTS) $(EPOCH_TESTS) $(REGS_TESTS) $(ATOMIC_TESTS)
+TESTS_SMALL := $(TOP_TESTS) $(EPOCH_TESTS) $(REGS_TESTS) $(ATOMIC_TESTS)

@@ -1,0 +1,1 @@
+EPOCH_TESTS :=
