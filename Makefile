@@ -1,0 +1,94 @@
+BUILDS := large small
+BUILD_DIR := build
+SEED ?= 1
+TEST_TIMEOUT ?= 600
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+MACROS := fakeram7_256x256 fakeram7_64x256 fakeregfile_64x64 fakeregfile_128x64
+MACRO_MODELS := $(foreach macro,$(MACROS),dv/macros/$(macro).sv)
+MACRO_LIBS := $(foreach macro,$(MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
+WAIVERS := rtl/lint/verilator.vlt
+
+# A width cast in parameterized code is needed at other parameter values, even where slang
+# finds it useless at the values of one build.
+SLANG_WAIVERS := -Wno-useless-cast
+
+UNIT_TESTS := tb_al1_ram tb_al1_fifo
+include dv/tests.mk
+
+# every variable starts random (--x-initial unique with +verilator+rand+reset+2 at run time)
+# The generated C++ is compiled without optimization: the testbench's inlined tasks make
+# functions so large that an optimizing build takes many times longer than the tests.
+JOBS ?= $(shell nproc)
+SIM_FLAGS := --binary --timing --assert -j $(JOBS) --timescale 1ns/1ps --x-assign unique \
+  --x-initial unique -Wno-fatal -CFLAGS -O0 $(WAIVERS)
+
+LINT_TARGETS := $(addprefix lint-,$(BUILDS))
+ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
+
+.PHONY: all lint test elab model synth mutants clean check-macro-libs $(LINT_TARGETS) $(ELAB_TARGETS)
+
+all: lint test elab
+
+lint: $(LINT_TARGETS)
+
+$(LINT_TARGETS): lint-%:
+	$(VERILATOR) --lint-only -Wall --timing $(WAIVERS) -f rtl/al1_$*.f $(MACRO_MODELS) \
+	  --top-module al1_top
+	$(SLANG) -q -Wextra -Werror $(SLANG_WAIVERS) --error-limit 0 -f rtl/al1_$*.f $(MACRO_MODELS) --top al1_top
+
+test:
+	@OUT=$(BUILD_DIR)/test SEED=$(SEED) TEST_TIMEOUT=$(TEST_TIMEOUT) SIM_FLAGS='$(SIM_FLAGS)' \
+	  UNIT_TESTS='$(UNIT_TESTS)' BUILDS='$(BUILDS)' TESTS_large='$(TESTS_LARGE)' \
+	  TESTS_small='$(TESTS_SMALL)' bash scripts/run_tests.sh
+
+# The macros are blackboxes read from the PDK's liberty files. scc runs on the bit-level
+# netlist, because on word-level cells it reports loops between unrelated bits of one signal.
+elab_script = read_liberty -lib $(MACRO_LIBS); \
+  read_slang -f rtl/al1_$(1).f --top al1_top; \
+  hierarchy -check -top al1_top; \
+  proc; \
+  select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr; \
+  flatten; \
+  check -assert -nolatches; \
+  techmap; \
+  scc -expect 0
+
+elab: $(ELAB_TARGETS)
+
+$(ELAB_TARGETS): elab-%: check-macro-libs
+	@mkdir -p $(BUILD_DIR)/elab
+	$(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -p '$(call elab_script,$*)'
+
+check-macro-libs:
+	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set, so the ASAP7 macro liberty files cannot be read" >&2; exit 1; }
+	@for lib in $(MACRO_LIBS); do \
+	  test -f $$lib || { echo "error: $$lib not found" >&2; exit 1; }; \
+	done
+
+model:
+	$(MAKE) -C model BUILD_DIR=$(abspath $(BUILD_DIR)/model)
+
+# large build through the ORFS synthesis step, then slow-corner timing before placement
+SYNTH_DIR := $(BUILD_DIR)/synth
+SYNTH_JOBS ?= 2
+ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
+  WORK_HOME=$(abspath $(SYNTH_DIR)) NUM_CORES=$(SYNTH_JOBS)
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set, so the ORFS flow cannot run" >&2; exit 1; }
+	$(ORFS) synth
+	@rm -rf $(SYNTH_DIR)/timing && mkdir -p $(SYNTH_DIR)/timing
+	$(ORFS) run RUN_SCRIPT=$(abspath syn/report.tcl) RUN_LOG_NAME_STEM=al1_timing \
+	  AL1_REPORT_DIR=$(abspath $(SYNTH_DIR)/timing)
+	python3 syn/summary.py $(SYNTH_DIR)/timing
+
+# every row of dv/mutants.tsv, each applied to its own copy of the repository
+mutants:
+	MUTANT_DIR=$(abspath $(BUILD_DIR)/mutants) TEST_TIMEOUT=$(TEST_TIMEOUT) python3 scripts/mutants.py run-all
+
+clean:
+	rm -rf $(BUILD_DIR)
