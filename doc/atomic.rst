@@ -1,0 +1,243 @@
+Atomic unit
+===========
+
+The atomic unit executes the integer atomics of the front side: add, signed and unsigned minimum
+and maximum, and, or, xor, at 32 bits (one lane per word) and 64 bits (one lane per aligned 8-byte
+pair), returning and no-return. It follows three rules of "MOESI-D: delegated state for commutative
+atomics": an operation is applied before it is acknowledged (section III-B), every operation in
+flight is counted in a pending-operation account that fences wait on (section III-D), and a line
+with an operation in flight is never evicted (section VI-F).
+
+An atomic takes one of three paths, decided at stage C:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Atomic
+     - Path
+   * - Workgroup scope, line resident and fresh for the wave
+     - In-place ALU in the data banks. The old line is read at D, the result is computed at E and
+       written back at W. The old value goes to the return slot if asked. The result is written
+       through as a store into the write-combining buffer.
+   * - No-return, device or system scope, or workgroup scope that misses
+     - Reduction. Merged into the combining buffer and sent to L2 as one ``LINK_REDUCE`` message
+       per entry.
+   * - Returning, device or system scope, or workgroup scope that misses
+     - Sent to L2 as its own ``LINK_ATOMIC`` message. The old line comes back as a DATA response
+       and is returned in per-wave order.
+
+Every reduction and every atomic that goes to L2 invalidates the resident copy of its line at C.
+Every legal atomic closes an open MSHR of its line at C, so a fill that was read before the atomic
+installs nothing.
+
+The unit is ``al1_atomic`` (combining buffer, stage C rules, returning-atomic tag table) with the
+lane ALU ``al1_amo_alu``. The in-place ALU is the same ``al1_amo_alu`` inside ``al1_data_banks``.
+
+Legality
+--------
+
+Legality is decoded at A. An illegal atomic has no memory effect.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Cause
+     - Condition (checked in this order after op, scope and wave)
+   * - ``ERR_BAD_AMO``
+     - ``amo`` is 8 to 15.
+   * - ``ERR_AMO_MASK``
+     - A word of the byte mask is neither all set nor all clear.
+   * - ``ERR_AMO_ALIGN``
+     - 64-bit atomic (``amo_wide``) and an aligned 8-byte pair of the mask is neither all set nor
+       all clear.
+
+A returning illegal atomic returns in order on the response port with the error flag, zero data and
+the lanes of its mask. A no-return illegal atomic sets the sticky error status with the cause and
+line. ``ERR_UNSUPPORTED`` is no longer raised. An atomic with an empty mask is legal and performs
+nothing at L2 (its message carries an all-zero mask).
+
+Lane operation
+--------------
+
+For every enabled lane, ``new = old op operand``, where ``operand`` is the request's data in that
+lane. ``smin`` and ``smax`` compare as two's complement numbers of the lane width, ``umin`` and
+``umax`` as unsigned numbers, and ``add`` wraps modulo the lane width. Bytes outside the mask are
+unchanged. A returning atomic's response has the request's lanes (one per word with any mask bit)
+and carries the old value in them: word k of the response is word k of the line before the
+operation.
+
+Combining buffer
+----------------
+
+The buffer holds ``CmbEntries`` entries (16 large, 4 small) in per-entry registers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Contents
+   * - state
+     - free, open, closed or pushed
+   * - kind
+     - reduction or returning atomic
+   * - line, amo, wide
+     - line address, opcode and width of every merged operation
+   * - bytes
+     - per-byte valid bits, the OR of the merged masks
+   * - data
+     - accumulated operands: a lane holds the first operand for it, combined with every later one
+       by the entry's opcode
+   * - waves, phases
+     - wave mask of contributing waves and the release phase each wave joined in
+   * - slot
+     - return data slot of a returning atomic
+   * - age
+     - cycles since the entry opened (not restarted by merges)
+
+A reduction merges into the open entry of its line when the opcode and width match. Otherwise it
+pushes the line's unpushed entry, if any, and opens a new entry. A wave joins the entry (and is
+counted in its current phase) the first time it contributes.
+
+An open entry is closed by:
+
+- a release (or deferred release phase flip) of a wave in its mask,
+- any other access to its line at C (load of any scope, store, returning atomic, workgroup atomic,
+  reduction with another opcode or width), which also pushes it ahead of its own message,
+- a full buffer: when no free entry is left beyond the reserved ones and no entry is closed or
+  pushed, the oldest open entry is closed,
+- its timeout: the age reaches ``CTRL.cmb_timeout`` (reset value 64).
+
+A closed entry is pushed by the C-stage operation that meets it or by the combining drain, an
+internal operation (``SRC_CMB_DRAIN``) that pushes the oldest closed entry. The drain is offered
+whenever a closed entry exists and becomes urgent when a closed entry has waited more than 16
+cycles or no entry is left to reserve.
+
+At most one unpushed entry (open or closed) exists per line across the write-combining buffer and
+the combining buffer. A pushed entry leaves the line lookup and keeps its data until the link has
+sent its last write-data beat, then it is free.
+
+Accumulation timing
+~~~~~~~~~~~~~~~~~~~
+
+The merge decision is made at C. The entry is read at D and the combined value is written at E.
+When the operation ahead in the pipe wrote the same entry, its E result is bypassed into the next
+merge, so merges into one entry are accepted at one per cycle. An entry is data-pending while an
+operation for it is at D or E. A data-pending entry may be closed and pushed; the link reads an
+entry's data only when it sends the write data and waits while the entry is data-pending.
+
+Returning atomics
+-----------------
+
+A returning atomic that goes to L2 takes a combining entry, which is pushed at once (kind returning
+atomic, never merged). At C it first pushes the line's unpushed write-combining or combining entry
+on the flush port, then its ``LINK_ATOMIC`` message on the read port, so L2 sees the line's
+messages in pipe order. When the link sends the message with write-pool tag t, the unit records
+the line and return slot under t. The DATA response for t is assembled in the response buffer and
+enters A like a fill (``SRC_AMORET``). It installs nothing. At D it reads the response buffer line,
+at E it writes the whole old line into the slot (with the error flag if the response had an error)
+and the return path sends it in per-wave order. The write tag is freed when the operation passes C.
+
+Accounting
+----------
+
+Every reduction and atomic counts toward its wave's next release exactly as a store does. The
+write tracking table records, under the message's write-pool tag, the wave mask and phases of the
+combining entry (or the single wave of a returning atomic). The acknowledgement is the ACK of a
+``LINK_REDUCE`` or ``LINK_WRITE`` message, and the completion (last beat) of the DATA response of a
+``LINK_ATOMIC`` message, which L2 sends only after performing the atomic. The write-through of an
+in-place atomic is counted through its write-combining entry.
+
+Unit ports (``al1_atomic``)
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``avail_o``
+     - out
+     - A free entry exists beyond the reserved ones.
+   * - ``a_take_i``
+     - in
+     - Reserve one entry at A (every legal front atomic). Released at the atomic's C.
+   * - ``t_valid_i``, ``t_op_i``
+     - in
+     - Operation at T, for the line match of the unpushed entries.
+   * - ``c_valid_i``, ``c_op_i``, ``c_data_i``
+     - in
+     - Operation and its data at C.
+   * - ``c_inplace_i``
+     - in
+     - The atomic at C runs in the in-place ALU (workgroup scope, resident, fresh).
+   * - ``phase_i[Waves]``
+     - in
+     - Current release phase of every wave.
+   * - ``c_push_valid_o``, ``c_push_o``
+     - out
+     - Push on the flush port: the line's entry or the drained entry (``LINK_REDUCE``,
+       ``DATA_CMB``).
+   * - ``c_amo_push_valid_o``, ``c_amo_push_o``
+     - out
+     - Push of a ``LINK_ATOMIC`` message on the read port (``DATA_CMB``).
+   * - ``c_join_o``
+     - out
+     - The wave of the operation at C joins a combining entry (counted in its phase).
+   * - ``int_valid_o``, ``int_urgent_o``, ``int_ready_i``, ``int_o``
+     - both
+     - Combining drain offered to A.
+   * - ``wd_index_i``, ``wd_beat_i``
+     - in
+     - Entry and link beat read by the link.
+   * - ``wd_data_o``, ``wd_mask_o``
+     - out
+     - Data and valid bytes of that beat (combinational).
+   * - ``wd_pending_o``
+     - out
+     - The entry selected by ``wd_index_i`` is data-pending.
+   * - ``wd_done_i``, ``wd_done_index_i``
+     - in
+     - Last beat of an entry sent; the entry is freed.
+   * - ``sent_valid_i``, ``sent_tag_i``, ``sent_entry_i``
+     - in
+     - The link sent a message with that write tag.
+   * - ``sent_waves_o``, ``sent_phases_o``
+     - out
+     - Wave mask and phases of the entry named by ``sent_entry_i``.
+   * - ``a_ret_tag_i``, ``a_ret_line_o``
+     - both
+     - Line of the returning atomic with write tag index ``a_ret_tag_i`` (for the A stage).
+   * - ``c_ret_slot_o``
+     - out
+     - Return slot of the returning atomic at C (tag index ``c_op_i.link_index``).
+   * - ``tag_free_o``, ``tag_free_index_o``
+     - out
+     - The returning atomic at C releases its write tag.
+   * - ``ctrl_i``
+     - in
+     - ``cmb_timeout``.
+   * - ``perf_o``
+     - out
+     - ``lanes_combined`` and ``reduce_sent``.
+
+Counters
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Event
+     - Counted
+   * - ``lanes_combined``
+     - Lane operations merged into an already open entry, per cycle (words for 32-bit, pairs for
+       64-bit operations). The first operation of an entry is not counted.
+   * - ``reduce_sent``
+     - ``LINK_REDUCE`` messages sent by the link.
+
+They are read as ``CNT_LANES`` and ``CNT_REDUCE`` in the register block.
