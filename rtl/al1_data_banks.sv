@@ -23,7 +23,13 @@ module al1_data_banks
     output logic       e_slot_valid_o,
     output ret_idx_t   e_slot_o,
     output line_data_t e_slot_data_o,
-    output logic       e_slot_error_o
+    output logic       e_slot_error_o,
+
+    // in-place atomic result at E, written through by the store path
+    output logic       e_amo_valid_o,
+    output logic       e_amo_last_o,
+    output byte_mask_t e_amo_mask_o,
+    output line_data_t e_amo_data_o
 );
 
   localparam int unsigned LineBeats = LineSlices / Banks;
@@ -54,6 +60,9 @@ module al1_data_banks
   rsp_idx_t d_rsp_line_q;
   logic d_error_q;
   byte_mask_t d_mask_q;
+  amo_e d_amo_q;
+  logic d_wide_q;
+  logic d_return_q;
   line_data_t d_store_q;
   logic d_last;
   bank_addr_t d_addr;
@@ -72,6 +81,10 @@ module al1_data_banks
   logic e_error_q;
   beat_data_t e_data_q;
   beat_mask_t e_mask_q;
+  amo_e e_amo_q;
+  logic e_wide_q;
+  logic e_return_q;
+  beat_data_t e_amo_result;
   logic e_last;
   beat_data_t e_beat_data;
   beat_data_t e_merged;
@@ -89,7 +102,7 @@ module al1_data_banks
   beat_data_t bank_rdata;
 
   assign c_dop_valid = c_dop_i.kind != DOP_NONE;
-  assign c_dop_banked = c_dop_i.kind == DOP_READ || c_dop_i.kind == DOP_RMW || c_dop_i.install;
+  assign c_dop_banked = c_dop_i.kind inside {DOP_READ, DOP_RMW, DOP_AMO} || c_dop_i.install;
 
   // first bank row of the line
   assign c_line_addr = bank_addr_t'((AddrW'(c_dop_i.set[SetIdxW-1:0]) * AddrW'(Ways) +
@@ -121,8 +134,11 @@ module al1_data_banks
       d_rsp_line_q  <= c_dop_i.rsp_line;
       d_error_q     <= c_dop_i.error;
       d_mask_q      <= c_dop_i.mask;
+      d_amo_q       <= c_dop_i.amo;
+      d_wide_q      <= c_dop_i.amo_wide;
+      d_return_q    <= c_dop_i.amo_return;
     end
-    if (c_dop_i.kind == DOP_RMW) begin
+    if (c_dop_i.kind inside {DOP_RMW, DOP_AMO}) begin
       d_store_q <= c_data_i;
     end
   end
@@ -130,7 +146,7 @@ module al1_data_banks
   // D: bank read or fill write
   assign d_last = d_beat_q == BeatW'(LineBeats - 1);
   assign d_addr = d_line_addr_q | bank_addr_t'(d_beat_q);
-  assign d_read = d_valid_q && (d_kind_q == DOP_READ || d_kind_q == DOP_RMW);
+  assign d_read = d_valid_q && d_kind_q inside {DOP_READ, DOP_RMW, DOP_AMO};
   assign d_fill_write = d_valid_q && d_kind_q == DOP_FILL && d_install_q;
   assign d_fill_beat = d_rsp_data_i[d_beat_q*BeatBits+:BeatBits];
   assign d_store_beat = d_store_q[d_beat_q*BeatBits+:BeatBits];
@@ -154,11 +170,14 @@ module al1_data_banks
 
   always_ff @(posedge clk_i) begin
     if (d_valid_q) begin
-      e_addr_q  <= d_addr;
-      e_slot_q  <= d_slot_q;
+      e_addr_q <= d_addr;
+      e_slot_q <= d_slot_q;
       e_error_q <= d_error_q;
-      e_data_q  <= d_kind_q == DOP_FILL ? d_fill_beat : d_store_beat;
-      e_mask_q  <= d_mask_beat;
+      e_data_q <= d_kind_q == DOP_FILL ? d_fill_beat : d_store_beat;
+      e_mask_q <= d_mask_beat;
+      e_amo_q <= d_amo_q;
+      e_wide_q <= d_wide_q;
+      e_return_q <= d_return_q;
     end
   end
 
@@ -168,19 +187,39 @@ module al1_data_banks
   always_comb begin
     case (e_kind_q)
       DOP_READ: e_beat_data = bank_rdata;
+      DOP_AMO:  e_beat_data = bank_rdata;
       DOP_FILL: e_beat_data = e_data_q;
       default:  e_beat_data = '0;
     endcase
   end
 
+  // in-place ALU
+  al1_amo_alu #(
+      .Bytes(BeatBytes)
+  ) u_alu (
+      .amo_i    (e_amo_q),
+      .wide_i   (e_wide_q),
+      .mask_i   (e_mask_q),
+      .prior_i  ('1),
+      .old_i    (bank_rdata),
+      .operand_i(e_data_q),
+      .result_o (e_amo_result)
+  );
+
   always_comb begin
     for (int unsigned b = 0; b < BeatBytes; b++) begin
       e_merged[8*b+:8] = e_mask_q[b] ? e_data_q[8*b+:8] : bank_rdata[8*b+:8];
     end
+    if (e_kind_q == DOP_AMO) e_merged = e_amo_result;
   end
 
+  assign e_amo_valid_o = e_valid_q && e_kind_q == DOP_AMO;
+  assign e_amo_last_o = e_last;
+  assign e_amo_mask_o = byte_mask_t'(e_mask_q) << (e_beat_q * BeatBytes);
+  assign e_amo_data_o = line_data_t'(e_amo_result) << (e_beat_q * BeatBits);
+
   assign e_slot_valid_o = e_valid_q && e_last &&
-                          (e_kind_q == DOP_READ || e_kind_q == DOP_FILL || e_kind_q == DOP_ERROR);
+      (e_kind_q inside {DOP_READ, DOP_FILL, DOP_ERROR} || (e_kind_q == DOP_AMO && e_return_q));
   assign e_slot_o = e_slot_q;
   assign e_slot_error_o = e_kind_q == DOP_ERROR || (e_kind_q == DOP_FILL && e_error_q);
 
@@ -204,12 +243,12 @@ module al1_data_banks
     if (!rst_ni) begin
       w_valid_q <= 1'b0;
     end else begin
-      w_valid_q <= e_valid_q && e_kind_q == DOP_RMW;
+      w_valid_q <= e_valid_q && e_kind_q inside {DOP_RMW, DOP_AMO};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (e_valid_q && e_kind_q == DOP_RMW) begin
+    if (e_valid_q && e_kind_q inside {DOP_RMW, DOP_AMO}) begin
       w_addr_q <= e_addr_q;
       w_data_q <= e_merged;
     end
@@ -240,7 +279,7 @@ module al1_data_banks
 
   // schedule kept by the tag pipe
   `AL1_ASSERT_KNOWN(DopKindKnown, c_dop_i.kind)
-  `AL1_ASSERT(DopKindLegal, c_dop_i.kind <= DOP_ERROR)
+  `AL1_ASSERT(DopKindLegal, c_dop_i.kind <= DOP_AMO)
   `AL1_ASSERT_NEVER(DopWhileBeatsLeft, c_dop_valid && d_valid_q && !d_last)
   `AL1_ASSERT_NEVER(BankPortConflict, w_valid_q && (d_read || d_fill_write))
   `AL1_ASSERT(DopSetInRange, c_dop_banked |-> 32'(c_dop_i.set) < Sets)

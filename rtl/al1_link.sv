@@ -26,12 +26,14 @@ module al1_link
     input  outq_entry_t c_push_read_i,
 
     // write data read from the store path
-    output logic [ LinkIdxW-1:0] wd_index_o,
-    output logic [LinkBeatW-1:0] wd_beat_o,
-    input  logic [ LinkBits-1:0] wd_data_i,
-    input  logic [LinkBytes-1:0] wd_mask_i,
-    output logic                 wd_done_o,
-    output logic [ LinkIdxW-1:0] wd_done_index_o,
+    output logic      [ LinkIdxW-1:0] wd_index_o,
+    output data_src_e                 wd_src_o,
+    output logic      [LinkBeatW-1:0] wd_beat_o,
+    input  logic      [ LinkBits-1:0] wd_data_i,
+    input  logic      [LinkBytes-1:0] wd_mask_i,
+    input  logic                      wd_pending_i,
+    output logic                      wd_done_o,
+    output logic      [ LinkIdxW-1:0] wd_done_index_o,
 
     // write tag events
     output logic        sent_valid_o,
@@ -40,6 +42,10 @@ module al1_link
     output logic        ack_valid_o,
     output link_tag_t   ack_tag_o,
     output logic        ack_error_o,
+
+    // write tag of a returning atomic whose old line has passed C
+    input logic                tag_free_i,
+    input logic [LinkIdxW-1:0] tag_free_index_i,
 
     // fills
     output logic       fill_valid_o,
@@ -97,9 +103,11 @@ module al1_link
   link_tag_t                                tag_release_tag;
   logic        [              TagSpace-1:0] read_out_all;
   logic        [              TagSpace-1:0] write_busy_all;
+  logic        [              TagSpace-1:0] write_data_all;
 
   // write data
   logic        [              LinkIdxW-1:0] wd_head;
+  data_src_e                                wd_head_src;
   logic        [$clog2(WdQueueDepth+1)-1:0] wd_count_unused;
   logic                                     wd_full;
   logic                                     wd_empty;
@@ -191,6 +199,7 @@ module al1_link
             && tag_release_tag[LinkIdxW-1:0] == LinkIdxW'(t)) begin
           write_busy_q[t] <= 1'b0;
         end
+        if (tag_free_i && tag_free_index_i == LinkIdxW'(t)) write_busy_q[t] <= 1'b0;
         if (send && head_needs_tag && write_free_index == LinkIdxW'(t)) begin
           write_busy_q[t] <= 1'b1;
           write_data_q[t] <= head.kind == LINK_ATOMIC;
@@ -202,23 +211,24 @@ module al1_link
   // write-data queue in request order
   al1_fifo #(
       .Depth(WdQueueDepth),
-      .Width(LinkIdxW)
+      .Width(LinkIdxW + $bits(data_src_e))
   ) u_wd_queue (
       .clk_i,
       .rst_ni,
       .push_i (send && head_has_data),
-      .data_i (head.index),
+      .data_i ({head.data_src, head.index}),
       .full_o (wd_full),
       .pop_i  (wd_send && wd_last),
-      .data_o (wd_head),
+      .data_o ({wd_head_src, wd_head}),
       .empty_o(wd_empty),
       .count_o(wd_count_unused)
   );
 
-  // write-data beats
-  assign wd_send = !wd_empty && wd_credits_q != '0;
+  // write-data beats; an entry whose data is still being computed is not read
+  assign wd_send = !wd_empty && wd_credits_q != '0 && !wd_pending_i;
   assign wd_last = wd_beat_q == LinkBeatW'(LinkBeats - 1);
   assign wd_index_o = wd_head;
+  assign wd_src_o = wd_head_src;
   assign wd_beat_o = wd_beat_q;
   assign wd_done_o = wd_send && wd_last;
   assign wd_done_index_o = wd_head;
@@ -246,6 +256,7 @@ module al1_link
 
   assign read_out_all   = TagSpace'(read_out_q);
   assign write_busy_all = TagSpace'(write_busy_q);
+  assign write_data_all = TagSpace'(write_data_q);
 
   // response channel
   al1_rsp_buf #(
@@ -298,6 +309,11 @@ module al1_link
   `AL1_ASSERT(
       ReleaseOfBusyTag,
       tag_release |-> (tag_release_tag[LinkTagW-1] ? write_busy_all[tag_release_tag[LinkIdxW-1:0]] : read_out_all[tag_release_tag[LinkIdxW-1:0]]))
+  `AL1_ASSERT(
+      TagFreeOfAtomic,
+      tag_free_i |-> 32'(tag_free_index_i) < WriteTags && write_busy_all[tag_free_index_i] && write_data_all[tag_free_index_i])
+  `AL1_ASSERT_NEVER(TagFreeTwice, tag_free_i && tag_release && tag_release_tag == write_tag(
+                    tag_free_index_i))
   `AL1_ASSERT(WdBeatKnown, link_wd_valid_o |-> !$isunknown({link_wd_mask_o, link_wd_last_o}))
   `AL1_ASSERT(ReqKnown, link_req_valid_o |-> !$isunknown(link_req_o))
 

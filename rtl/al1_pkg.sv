@@ -115,14 +115,16 @@ package al1_pkg;
   } link_rsp_t;
 
   // internal operation sources entering stage A
-  typedef enum logic [2:0] {
-    SRC_FRONT   = 3'd0,
-    SRC_FILL    = 3'd1,
-    SRC_DRAIN   = 3'd2,
-    SRC_SWEEP   = 3'd3,
-    SRC_RELFLIP = 3'd4,
-    SRC_INVAL   = 3'd5,
-    SRC_SYSREL  = 3'd6
+  typedef enum logic [3:0] {
+    SRC_FRONT     = 4'd0,
+    SRC_FILL      = 4'd1,
+    SRC_DRAIN     = 4'd2,
+    SRC_SWEEP     = 4'd3,
+    SRC_RELFLIP   = 4'd4,
+    SRC_INVAL     = 4'd5,
+    SRC_SYSREL    = 4'd6,
+    SRC_AMORET    = 4'd7,
+    SRC_CMB_DRAIN = 4'd8
   } src_e;
 
   // error causes, as seen in the error status register
@@ -182,7 +184,8 @@ package al1_pkg;
     DOP_READ  = 3'd1,
     DOP_FILL  = 3'd2,
     DOP_RMW   = 3'd3,
-    DOP_ERROR = 3'd4
+    DOP_ERROR = 3'd4,
+    DOP_AMO   = 3'd5
   } dop_kind_e;
 
   typedef struct packed {
@@ -194,6 +197,9 @@ package al1_pkg;
     rsp_idx_t         rsp_line;
     logic             error;
     byte_mask_t       mask;
+    amo_e             amo;
+    logic             amo_wide;
+    logic             amo_return;
   } data_op_t;
 
   // a whole line waiting in the response buffer

@@ -301,8 +301,10 @@ module al1_rsp_buf
 
   assign fill_valid_o = !ready_empty;
 
-  // tags are released once their whole response has been seen
-  assign tag_release_o = complete || ack_ok;
+  // Tags are released once their whole response has been seen. A returning atomic keeps its
+  // write tag until its old line has passed C, because the line and slot are looked up by tag.
+  // Its last data beat is also its acknowledgement for the write tracking.
+  assign tag_release_o = (complete && !tag_write) || ack_ok;
   assign tag_release_tag_o = in_q.tag;
 
   // credit return, one per cycle
@@ -347,11 +349,14 @@ module al1_rsp_buf
       err_o       <= '0;
     end else begin
       pending_q   <= pending_d;
-      ack_valid_o <= ack_ok;
+      ack_valid_o <= ack_ok || (complete && tag_write);
       err_o       <= err_d;
       if (ack_ok) begin
         ack_tag_o   <= in_q.tag;
         ack_error_o <= in_q.error || in_over_q;
+      end else if (complete && tag_write) begin
+        ack_tag_o   <= in_q.tag;
+        ack_error_o <= ready_entry.error;
       end
     end
   end

@@ -23,6 +23,8 @@ rtl/al1_outq.sv
 rtl/al1_rsp_buf.sv
 rtl/al1_regs.sv
 rtl/al1_link.sv
+rtl/al1_amo_alu.sv
+rtl/al1_atomic.sv
 
 // top
 rtl/al1_top.sv

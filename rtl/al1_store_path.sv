@@ -31,12 +31,15 @@ module al1_store_path
     input pipe_op_t t_op_i,
 
     // stage C
-    input  logic        c_valid_i,
-    input  pipe_op_t    c_op_i,
-    input  line_data_t  c_data_i,
-    input  logic        c_hit_i,
-    output logic        c_push_valid_o,
-    output outq_entry_t c_push_o,
+    input  logic                    c_valid_i,
+    input  pipe_op_t                c_op_i,
+    input  line_data_t              c_data_i,
+    input  logic                    c_hit_i,
+    input  logic                    c_inplace_i,
+    input  logic                    c_cmb_join_i,
+    output logic                    c_push_valid_o,
+    output outq_entry_t             c_push_o,
+    output logic        [Waves-1:0] phase_o,
 
     // internal operations offered to A
     output logic     int_valid_o,
@@ -49,6 +52,7 @@ module al1_store_path
     input  logic [LinkBeatW-1:0] wd_beat_i,
     output logic [ LinkBits-1:0] wd_data_o,
     output logic [LinkBytes-1:0] wd_mask_o,
+    output logic                 wd_pending_o,
     input  logic                 wd_done_i,
     input  logic [ LinkIdxW-1:0] wd_done_index_i,
 
@@ -59,6 +63,16 @@ module al1_store_path
     input logic        ack_valid_i,
     input link_tag_t   ack_tag_i,
     input logic        ack_error_i,
+
+    // combining entry named by a sent message
+    input logic [Waves-1:0] cmb_sent_waves_i,
+    input logic [Waves-1:0] cmb_sent_phases_i,
+
+    // in-place atomic result, written through at E
+    input logic       e_amo_valid_i,
+    input logic       e_amo_last_i,
+    input byte_mask_t e_amo_mask_i,
+    input line_data_t e_amo_data_i,
 
     input ctrl_t ctrl_i,
 
@@ -121,6 +135,10 @@ module al1_store_path
   logic                       c_front;
   logic                       c_load;
   logic                       c_store;
+  logic                       c_local;
+  logic                       c_through;
+  logic                       c_outbound;
+  logic                       c_write;
   logic                       c_release;
   logic                       c_relflip;
   logic                       c_drain;
@@ -203,6 +221,10 @@ module al1_store_path
     c_front = c_valid_i && c_op_i.src == SRC_FRONT;
     c_load = c_front && c_op_i.op == OP_LOAD && !c_op_i.illegal;
     c_store = c_front && c_op_i.op == OP_STORE && !c_op_i.illegal;
+    c_local = c_front && c_op_i.op == OP_ATOMIC && !c_op_i.illegal && c_op_i.scope == SCOPE_WG;
+    c_through = c_local && c_inplace_i;
+    c_outbound = c_front && c_op_i.op == OP_ATOMIC && !c_op_i.illegal && !c_inplace_i;
+    c_write = c_store || c_through;
     c_release = c_front && c_op_i.op == OP_RELEASE && !c_op_i.illegal;
     c_relflip = c_valid_i && c_op_i.src == SRC_RELFLIP;
     c_drain = c_valid_i && c_op_i.src == SRC_DRAIN;
@@ -219,11 +241,12 @@ module al1_store_path
       if (line_hit[i]) hit_slot = EntryW'(i);
     end
 
-    push_hit = (c_load && !c_hit_i && hit_any) || (c_store && hit_any && !hit_open);
+    push_hit = (c_load && !c_hit_i && hit_any) || (c_write && hit_any && !hit_open) ||
+        (c_outbound && hit_any);
     push_drain = c_drain && |is_closed;
     push_slot = push_drain ? oldest_closed : hit_slot;
-    store_merge = c_store && hit_open;
-    store_open = c_store && !hit_open;
+    store_merge = c_write && hit_open;
+    store_open = c_write && !hit_open;
     join_wave = store_open || (store_merge && !(|(waves_q[hit_slot] & wave_onehot)));
 
     for (int unsigned i = 0; i < WcEntries; i++) begin
@@ -271,7 +294,7 @@ module al1_store_path
         older_q[i] <= '0;
       end
     end else begin
-      reserved_q <= reserved_q + CountW'(a_take_i) - CountW'(c_store);
+      reserved_q <= reserved_q + CountW'(a_take_i) - CountW'(c_store || c_local);
       drains_q <= drains_q + InFlightW'(int_ready_i && int_kind == INT_DRAIN) - InFlightW'(c_drain);
 
       // line match at T, seeing the entry opened by the op now at C
@@ -296,6 +319,14 @@ module al1_store_path
     end
   end
 
+  // entries written through by in-place atomics
+  logic [   EntryW-1:0] through_head;
+  logic [   EntryW-1:0] through_slot;
+  logic [WcEntries-1:0] pending_q;
+  logic                 through_full;
+  logic                 through_empty;
+  logic [          2:0] through_count_unused;
+
   // entry payload
   always_ff @(posedge clk_i) begin
     if (store_open) begin
@@ -314,10 +345,47 @@ module al1_store_path
         phases_q[hit_slot] <= (phases_q[hit_slot] & ~wave_onehot) | (phase & wave_onehot);
       end
       for (int unsigned b = 0; b < LineBytes; b++) begin
-        if (c_op_i.mask[b]) data_q[hit_slot][8*b+:8] <= c_data_i[8*b+:8];
+        if (c_store && c_op_i.mask[b]) data_q[hit_slot][8*b+:8] <= c_data_i[8*b+:8];
+      end
+    end
+    if (e_amo_valid_i) begin
+      for (int unsigned b = 0; b < LineBytes; b++) begin
+        if (e_amo_mask_i[b]) data_q[through_head][8*b+:8] <= e_amo_data_i[8*b+:8];
       end
     end
   end
+
+  // entries written through by in-place atomics wait for their E result
+
+  assign through_slot = store_open ? free_slot : hit_slot;
+
+  al1_fifo #(
+      .Depth(4),
+      .Width(EntryW)
+  ) u_through (
+      .clk_i,
+      .rst_ni,
+      .push_i (c_through),
+      .data_i (through_slot),
+      .full_o (through_full),
+      .pop_i  (e_amo_valid_i && e_amo_last_i),
+      .data_o (through_head),
+      .empty_o(through_empty),
+      .count_o(through_count_unused)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < WcEntries; i++) begin
+        if (e_amo_valid_i && e_amo_last_i && through_head == EntryW'(i)) pending_q[i] <= 1'b0;
+        if (c_through && through_slot == EntryW'(i)) pending_q[i] <= 1'b1;
+      end
+    end
+  end
+
+  assign wd_pending_o = pending_q[wd_index_i[EntryW-1:0]];
 
   // write data by link beat
   always_comb begin
@@ -331,9 +399,13 @@ module al1_store_path
     wd_mask_o = masks[wd_beat_i[BeatW-1:0]];
   end
 
+  assign phase_o = phase;
+
   // tag table copy of the sent entry
-  assign sent_waves  = waves_q[sent_entry_i.index[EntryW-1:0]];
-  assign sent_phases = phases_q[sent_entry_i.index[EntryW-1:0]];
+  assign sent_waves = sent_entry_i.data_src == DATA_CMB ? cmb_sent_waves_i :
+      waves_q[sent_entry_i.index[EntryW-1:0]];
+  assign sent_phases = sent_entry_i.data_src == DATA_CMB ? cmb_sent_phases_i :
+      phases_q[sent_entry_i.index[EntryW-1:0]];
 
   al1_wr_track #(
       .Waves(Waves),
@@ -350,7 +422,7 @@ module al1_store_path
       .a_rel_wave_i,
       .c_valid_i,
       .c_op_i,
-      .c_join_i       (join_wave),
+      .c_join_i       (join_wave || c_cmb_join_i),
       .phase_o        (phase),
       .sent_valid_i,
       .sent_tag_i,
@@ -450,7 +522,11 @@ module al1_store_path
   `AL1_ASSERT_NEVER(OpenWithoutFree, store_open && !(|is_free))
   `AL1_ASSERT_NEVER(ReservedBeyondFree, reserved_q > free_count)
   `AL1_ASSERT_NEVER(TakeWithoutAvail, a_take_i && !avail_o)
-  `AL1_ASSERT_NEVER(StoreWithoutReserve, c_store && reserved_q == '0)
+  `AL1_ASSERT_NEVER(StoreWithoutReserve, (c_store || c_local) && reserved_q == '0)
+  `AL1_ASSERT_NEVER(ThroughOverflow, c_through && through_full)
+  `AL1_ASSERT_NEVER(ThroughUnderflow, e_amo_valid_i && through_empty)
+  `AL1_ASSERT_NEVER(ThroughPendingTwice, c_through && pending_q[through_slot])
+  `AL1_ASSERT_NEVER(WdDoneWhilePending, wd_done_i && pending_q[wd_done_index_i[EntryW-1:0]])
   `AL1_ASSERT_NEVER(DrainUnderflow, c_drain && drains_q == '0)
   `AL1_ASSERT_NEVER(DrainsOverflow, int_ready_i && int_kind == INT_DRAIN && drains_q == '1)
   `AL1_ASSERT_NEVER(ReadyWithoutValid, int_ready_i && !int_valid_o)

@@ -45,6 +45,8 @@ module al1_tag_pipe
     input  ret_idx_t                  a_ret_slot_i,
     input  logic                      wc_avail_i,
     output logic                      a_wc_take_o,
+    input  logic                      cmb_avail_i,
+    output logic                      a_cmb_take_o,
     input  logic                      outq_avail_i,
     output logic                      a_outq_take_o,
     output logic                      c_outq_done_o,
@@ -61,6 +63,7 @@ module al1_tag_pipe
     output pipe_op_t              c_op_o,
     output line_data_t            c_data_o,
     output logic                  c_hit_o,
+    output logic                  c_inplace_o,
 
     // epochs and fills at C
     input epoch_t   cur_epoch_i,
@@ -115,11 +118,31 @@ module al1_tag_pipe
 
   // stage A
 
+  function automatic logic whole_words(byte_mask_t mask);
+    logic ok;
+    ok = 1'b1;
+    for (int unsigned k = 0; k < LineWords; k++) begin
+      if (mask[4*k+:4] != 4'h0 && mask[4*k+:4] != 4'hf) ok = 1'b0;
+    end
+    return ok;
+  endfunction
+
+  function automatic logic whole_pairs(byte_mask_t mask);
+    logic ok;
+    ok = 1'b1;
+    for (int unsigned k = 0; k < LineBytes / 8; k++) begin
+      if (mask[8*k+:8] != 8'h00 && mask[8*k+:8] != 8'hff) ok = 1'b0;
+    end
+    return ok;
+  endfunction
+
   // front decode
   logic       front_load;
   logic       front_store;
   logic       front_acquire;
   logic       front_release;
+  logic       front_atomic;
+  logic       front_local;
   logic       front_returns;
   logic       front_illegal;
   err_cause_e front_cause;
@@ -133,7 +156,13 @@ module al1_tag_pipe
     end else if (int'(req_i.wave) >= int'(Waves)) begin
       front_cause = ERR_BAD_WAVE;
     end else if (req_i.op == OP_ATOMIC) begin
-      front_cause = ERR_UNSUPPORTED;
+      if (4'(req_i.amo) > 4'(AMO_XOR)) begin
+        front_cause = ERR_BAD_AMO;
+      end else if (!whole_words(req_i.mask)) begin
+        front_cause = ERR_AMO_MASK;
+      end else if (req_i.amo_wide && !whole_pairs(req_i.mask)) begin
+        front_cause = ERR_AMO_ALIGN;
+      end
     end
   end
 
@@ -142,22 +171,27 @@ module al1_tag_pipe
   assign front_store   = req_i.op == OP_STORE;
   assign front_acquire = req_i.op == OP_ACQUIRE;
   assign front_release = req_i.op == OP_RELEASE;
+  assign front_atomic  = req_i.op == OP_ATOMIC && !front_illegal;
+  assign front_local   = front_atomic && req_i.scope == SCOPE_WG;
   assign front_returns = front_load || (req_i.op == OP_ATOMIC && req_i.amo_return);
 
   // front needs
   logic   need_mshr;
   logic   need_wc;
+  logic   need_cmb;
   logic   need_outq;
   logic   need_line;
   logic   front_rmw;
   slots_t front_slots;
 
   assign need_mshr = front_load && !front_illegal;
-  assign need_wc = front_store && !front_illegal;
+  // a workgroup atomic may run in place (write-through entry) or go out (combining entry)
+  assign need_wc = (front_store && !front_illegal) || front_local;
+  assign need_cmb = front_atomic;
   assign need_outq = !front_illegal &&
-      (front_load || front_store || (front_acquire && req_i.scope == SCOPE_SYS));
-  assign front_rmw = front_store && !front_illegal;
-  assign need_line = (front_load || front_store) && !front_illegal;
+      (front_load || front_store || front_atomic || (front_acquire && req_i.scope == SCOPE_SYS));
+  assign front_rmw = (front_store && !front_illegal) || front_local;
+  assign need_line = ((front_load || front_store) && !front_illegal) || front_local;
   assign front_slots = (front_returns || front_rmw ? ReadSlots : '0) | (front_rmw ? RmwSlots : '0);
 
   // bank schedule and same-line hold
@@ -187,6 +221,7 @@ module al1_tag_pipe
       (!need_mshr || mshr_avail_i) &&
       (!front_returns || ret_avail_i) &&
       (!need_wc || wc_avail_i) &&
+      (!need_cmb || cmb_avail_i) &&
       (!need_outq || outq_avail_i) &&
       (!front_acquire || acq_avail_i) &&
       (!front_release || !rel_full_i[req_i.wave]) &&
@@ -198,7 +233,7 @@ module al1_tag_pipe
 
   assign fill_ok = fill_valid_i && (bank_busy_q & ReadSlots) == '0 && !fill_held;
 
-  assign store_int_outq = store_int_i.src inside {SRC_DRAIN, SRC_SYSREL};
+  assign store_int_outq = store_int_i.src inside {SRC_DRAIN, SRC_SYSREL, SRC_CMB_DRAIN};
   assign store_int_ok = store_int_valid_i && (!store_int_outq || outq_avail_i);
 
   // arbitration
@@ -245,6 +280,7 @@ module al1_tag_pipe
   assign a_ret_wave_o = req_i.wave;
   assign a_ret_lanes_o = lanes_of(req_i.mask);
   assign a_wc_take_o = grant_front && need_wc;
+  assign a_cmb_take_o = grant_front && need_cmb;
   assign a_outq_take_o = (grant_front && need_outq) || (grant_store_int && store_int_outq);
   assign a_acq_take_o = grant_front && front_acquire;
   assign a_rel_take_o = grant_front && front_release;
@@ -260,7 +296,7 @@ module al1_tag_pipe
     a_slots = '0;
     a_outq  = a_outq_take_o;
     if (grant_fill) begin
-      a_op.src        = SRC_FILL;
+      a_op.src        = fill_i.tag[LinkTagW-1] ? SRC_AMORET : SRC_FILL;
       a_op.op         = OP_LOAD;
       a_op.scope      = SCOPE_DEV;
       a_op.line       = a_fill_line_i;
@@ -452,6 +488,9 @@ module al1_tag_pipe
   logic c_store;
   logic c_fill;
   logic c_inval;
+  logic c_atomic;
+  logic c_inplace;
+  logic c_amoret;
   logic c_returns;
 
   assign c_front = c_valid_q && c_op_q.src == SRC_FRONT;
@@ -460,9 +499,11 @@ module al1_tag_pipe
   assign c_store = c_legal && c_op_q.op == OP_STORE;
   assign c_fill = c_valid_q && c_op_q.src == SRC_FILL;
   assign c_inval = c_valid_q && c_op_q.src == SRC_INVAL;
+  assign c_atomic = c_legal && c_op_q.op == OP_ATOMIC;
+  assign c_amoret = c_valid_q && c_op_q.src == SRC_AMORET;
   assign c_returns = c_front &&
       (c_op_q.op == OP_LOAD || (c_op_q.op == OP_ATOMIC && c_op_q.amo_return));
-  assign c_lookup = c_load || c_store || c_fill || c_inval ||
+  assign c_lookup = c_load || c_store || c_atomic || c_fill || c_inval ||
       (c_valid_q && c_op_q.src == SRC_SWEEP);
   assign c_set = set_of(c_op_q.line);
 
@@ -502,6 +543,7 @@ module al1_tag_pipe
   logic [WayBits-1:0] c_resident_way;
 
   assign c_hit = c_load && c_op_q.scope != SCOPE_SYS && |c_fresh;
+  assign c_inplace = c_atomic && c_op_q.scope == SCOPE_WG && |c_fresh;
 
   always_comb begin
     c_resident_way = '0;
@@ -551,13 +593,14 @@ module al1_tag_pipe
   // valid bits, retired ways die on every lookup of their set
   always_comb begin
     c_valid_next = c_valid & ~c_retired;
-    if (c_inval) c_valid_next = c_valid_next & ~c_holder;
+    // an atomic that goes out leaves no resident copy behind
+    if (c_inval || (c_atomic && !c_inplace)) c_valid_next = c_valid_next & ~c_holder;
     if (c_install) c_valid_next[c_install_way] = 1'b1;
   end
 
   assign c_touch = c_hit || c_install;
   assign c_touch_way = c_hit ? c_resident_way : c_install_way;
-  assign c_rmw = c_store && |c_resident;
+  assign c_rmw = (c_store && |c_resident) || c_inplace;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -590,18 +633,28 @@ module al1_tag_pipe
     c_dop_o.slot     = c_op_q.ret_slot;
     c_dop_o.rsp_line = c_op_q.rsp_line;
     c_dop_o.mask     = c_op_q.mask;
+    c_dop_o.amo      = c_op_q.amo;
+    c_dop_o.amo_wide = c_op_q.amo_wide;
+    c_dop_o.amo_return = c_op_q.amo_return;
     if (c_fill) begin
       c_dop_o.kind    = DOP_FILL;
       c_dop_o.way     = WayW'(c_install_way);
       c_dop_o.install = c_install;
       c_dop_o.slot    = c_fill_slot_i;
       c_dop_o.error   = c_op_q.rsp_error;
+    end else if (c_amoret) begin
+      c_dop_o.kind  = DOP_FILL;
+      c_dop_o.slot  = c_fill_slot_i;
+      c_dop_o.error = c_op_q.rsp_error;
     end else if (c_hit) begin
       c_dop_o.kind = DOP_READ;
       c_dop_o.way  = WayW'(c_resident_way);
     end else if (c_returns && c_op_q.illegal) begin
       c_dop_o.kind  = DOP_ERROR;
       c_dop_o.error = 1'b1;
+    end else if (c_inplace) begin
+      c_dop_o.kind = DOP_AMO;
+      c_dop_o.way  = WayW'(c_resident_way);
     end else if (c_rmw) begin
       c_dop_o.kind = DOP_RMW;
       c_dop_o.way  = WayW'(c_resident_way);
@@ -613,6 +666,7 @@ module al1_tag_pipe
   assign c_op_o = c_op_q;
   assign c_data_o = c_data_q;
   assign c_hit_o = c_hit;
+  assign c_inplace_o = c_inplace;
   assign c_outq_done_o = c_valid_q && c_outq_q;
 
   // errors and events

@@ -89,6 +89,8 @@ module al1_top
   ret_idx_t a_ret_slot;
   logic wc_avail;
   logic a_wc_take;
+  logic cmb_avail;
+  logic a_cmb_take;
   logic outq_avail;
   logic a_outq_take;
   logic c_outq_done;
@@ -108,6 +110,17 @@ module al1_top
   logic store_int_urgent;
   logic store_int_ready;
   int_req_t store_int;
+  logic wc_int_valid;
+  logic wc_int_urgent;
+  logic wc_int_ready;
+  int_req_t wc_int;
+  logic cmb_int_valid;
+  logic cmb_int_urgent;
+  logic cmb_int_ready;
+  int_req_t cmb_int;
+  logic int_pick_cmb;
+  line_addr_t mshr_fill_line;
+  line_addr_t amo_fill_line;
   logic sweep_valid;
   logic sweep_urgent;
   logic sweep_ready;
@@ -120,6 +133,7 @@ module al1_top
   pipe_op_t c_op;
   line_data_t c_data;
   logic c_hit;
+  logic c_inplace;
 
   // epochs
   epoch_t cur_epoch;
@@ -133,12 +147,22 @@ module al1_top
   logic c_fill_open;
   epoch_t c_fill_epoch;
   ret_idx_t c_fill_slot;
+  ret_idx_t mshr_fill_slot;
+  ret_idx_t amo_ret_slot;
 
   // outbound queue pushes at C, flush first
   logic c_push_flush_valid;
   outq_entry_t c_push_flush;
   logic c_push_read_valid;
   outq_entry_t c_push_read;
+  logic wc_push_valid;
+  outq_entry_t wc_push;
+  logic cmb_push_valid;
+  outq_entry_t cmb_push;
+  logic mshr_push_valid;
+  outq_entry_t mshr_push;
+  logic amo_push_valid;
+  outq_entry_t amo_push;
 
   // data banks and return path
   data_op_t c_dop;
@@ -149,12 +173,24 @@ module al1_top
   ret_idx_t e_slot;
   line_data_t e_slot_data;
   logic e_slot_error;
+  logic e_amo_valid;
+  logic e_amo_last;
+  byte_mask_t e_amo_mask;
+  line_data_t e_amo_data;
 
   // write data and tag events
   logic [LinkIdxW-1:0] wd_index;
+  data_src_e wd_src;
   logic [LinkBeatW-1:0] wd_beat;
   logic [LinkBits-1:0] wd_data;
   logic [LinkBytes-1:0] wd_mask;
+  logic wd_pending;
+  logic [LinkBits-1:0] wc_wd_data;
+  logic [LinkBytes-1:0] wc_wd_mask;
+  logic wc_wd_pending;
+  logic [LinkBits-1:0] cmb_wd_data;
+  logic [LinkBytes-1:0] cmb_wd_mask;
+  logic cmb_wd_pending;
   logic wd_done;
   logic [LinkIdxW-1:0] wd_done_index;
   logic sent_valid;
@@ -163,6 +199,12 @@ module al1_top
   logic ack_valid;
   link_tag_t ack_tag;
   logic ack_error;
+  logic [Waves-1:0] wave_phase;
+  logic [Waves-1:0] cmb_sent_waves;
+  logic [Waves-1:0] cmb_sent_phases;
+  logic cmb_join;
+  logic amo_tag_free;
+  logic [LinkIdxW-1:0] amo_tag_free_index;
 
   // registers, events and errors
   ctrl_t ctrl;
@@ -172,6 +214,7 @@ module al1_top
   perf_event_t epoch_perf;
   perf_event_t store_perf;
   perf_event_t mshr_perf;
+  perf_event_t atomic_perf;
   perf_event_t perf;
 
   al1_tag_pipe #(
@@ -209,6 +252,8 @@ module al1_top
     .a_ret_slot_i(a_ret_slot),
     .wc_avail_i(wc_avail),
     .a_wc_take_o(a_wc_take),
+    .cmb_avail_i(cmb_avail),
+    .a_cmb_take_o(a_cmb_take),
     .outq_avail_i(outq_avail),
     .a_outq_take_o(a_outq_take),
     .c_outq_done_o(c_outq_done),
@@ -223,6 +268,7 @@ module al1_top
     .c_op_o(c_op),
     .c_data_o(c_data),
     .c_hit_o(c_hit),
+    .c_inplace_o(c_inplace),
     .cur_epoch_i(cur_epoch),
     .c_wave_epoch_i(c_wave_epoch),
     .c_fill_open_i(c_fill_open),
@@ -269,7 +315,7 @@ module al1_top
     .avail_o(mshr_avail),
     .a_take_i(a_mshr_take),
     .a_fill_index_i(a_fill_index),
-    .a_fill_line_o(a_fill_line),
+    .a_fill_line_o(mshr_fill_line),
     .t_valid_i(t_valid),
     .t_op_i(t_op),
     .c_valid_i(c_valid),
@@ -283,9 +329,9 @@ module al1_top
     .c_miss_tagged_o(c_miss_tagged),
     .c_fill_open_o(c_fill_open),
     .c_fill_epoch_o(c_fill_epoch),
-    .c_fill_slot_o(c_fill_slot),
-    .c_push_valid_o(c_push_read_valid),
-    .c_push_o(c_push_read),
+    .c_fill_slot_o(mshr_fill_slot),
+    .c_push_valid_o(mshr_push_valid),
+    .c_push_o(mshr_push),
     .perf_o(mshr_perf)
   );
 
@@ -304,7 +350,11 @@ module al1_top
     .e_slot_valid_o(e_slot_valid),
     .e_slot_o(e_slot),
     .e_slot_data_o(e_slot_data),
-    .e_slot_error_o(e_slot_error)
+    .e_slot_error_o(e_slot_error),
+    .e_amo_valid_o(e_amo_valid),
+    .e_amo_last_o(e_amo_last),
+    .e_amo_mask_o(e_amo_mask),
+    .e_amo_data_o(e_amo_data)
   );
 
   al1_ret_path #(
@@ -339,7 +389,8 @@ module al1_top
     .LinkBeats(LinkBeats),
     .WcEntries(WcEntries),
     .WriteTags(WriteTags),
-    .LinkBytes(LinkBytes)
+    .LinkBytes(LinkBytes),
+    .CmbEntries(CmbEntries)
   ) u_store_path (
     .clk_i,
     .rst_ni,
@@ -354,17 +405,21 @@ module al1_top
     .c_op_i(c_op),
     .c_data_i(c_data),
     .c_hit_i(c_hit),
-    .c_push_valid_o(c_push_flush_valid),
-    .c_push_o(c_push_flush),
-    .int_valid_o(store_int_valid),
-    .int_urgent_o(store_int_urgent),
-    .int_ready_i(store_int_ready),
-    .int_o(store_int),
+    .c_inplace_i(c_inplace),
+    .c_cmb_join_i(cmb_join),
+    .c_push_valid_o(wc_push_valid),
+    .c_push_o(wc_push),
+    .phase_o(wave_phase),
+    .int_valid_o(wc_int_valid),
+    .int_urgent_o(wc_int_urgent),
+    .int_ready_i(wc_int_ready),
+    .int_o(wc_int),
     .wd_index_i(wd_index),
     .wd_beat_i(wd_beat),
-    .wd_data_o(wd_data),
-    .wd_mask_o(wd_mask),
-    .wd_done_i(wd_done),
+    .wd_data_o(wc_wd_data),
+    .wd_mask_o(wc_wd_mask),
+    .wd_pending_o(wc_wd_pending),
+    .wd_done_i(wd_done && wd_src != DATA_CMB),
     .wd_done_index_i(wd_done_index),
     .sent_valid_i(sent_valid),
     .sent_tag_i(sent_tag),
@@ -372,6 +427,12 @@ module al1_top
     .ack_valid_i(ack_valid),
     .ack_tag_i(ack_tag),
     .ack_error_i(ack_error),
+    .cmb_sent_waves_i(cmb_sent_waves),
+    .cmb_sent_phases_i(cmb_sent_phases),
+    .e_amo_valid_i(e_amo_valid),
+    .e_amo_last_i(e_amo_last),
+    .e_amo_mask_i(e_amo_mask),
+    .e_amo_data_i(e_amo_data),
     .ctrl_i(ctrl),
     .rel_cpl_valid_o,
     .rel_cpl_ready_i,
@@ -398,9 +459,11 @@ module al1_top
     .c_push_read_valid_i(c_push_read_valid),
     .c_push_read_i(c_push_read),
     .wd_index_o(wd_index),
+    .wd_src_o(wd_src),
     .wd_beat_o(wd_beat),
     .wd_data_i(wd_data),
     .wd_mask_i(wd_mask),
+    .wd_pending_i(wd_pending),
     .wd_done_o(wd_done),
     .wd_done_index_o(wd_done_index),
     .sent_valid_o(sent_valid),
@@ -409,6 +472,8 @@ module al1_top
     .ack_valid_o(ack_valid),
     .ack_tag_o(ack_tag),
     .ack_error_o(ack_error),
+    .tag_free_i(amo_tag_free),
+    .tag_free_index_i(amo_tag_free_index),
     .fill_valid_o(fill_valid),
     .fill_ready_i(fill_ready),
     .fill_o(fill),
@@ -430,9 +495,80 @@ module al1_top
     .err_o(link_err)
   );
 
+  al1_atomic #(
+    .Waves(Waves),
+    .CmbEntries(CmbEntries),
+    .WriteTags(WriteTags),
+    .LinkBytes(LinkBytes)
+  ) u_atomic (
+    .clk_i,
+    .rst_ni,
+    .avail_o(cmb_avail),
+    .a_take_i(a_cmb_take),
+    .t_valid_i(t_valid),
+    .t_op_i(t_op),
+    .c_valid_i(c_valid),
+    .c_op_i(c_op),
+    .c_data_i(c_data),
+    .c_inplace_i(c_inplace),
+    .phase_i(wave_phase),
+    .c_push_valid_o(cmb_push_valid),
+    .c_push_o(cmb_push),
+    .c_amo_push_valid_o(amo_push_valid),
+    .c_amo_push_o(amo_push),
+    .c_join_o(cmb_join),
+    .int_valid_o(cmb_int_valid),
+    .int_urgent_o(cmb_int_urgent),
+    .int_ready_i(cmb_int_ready),
+    .int_o(cmb_int),
+    .wd_index_i(wd_index),
+    .wd_beat_i(wd_beat),
+    .wd_data_o(cmb_wd_data),
+    .wd_mask_o(cmb_wd_mask),
+    .wd_pending_o(cmb_wd_pending),
+    .wd_done_i(wd_done && wd_src == DATA_CMB),
+    .wd_done_index_i(wd_done_index),
+    .sent_valid_i(sent_valid),
+    .sent_tag_i(sent_tag),
+    .sent_entry_i(sent_entry),
+    .sent_waves_o(cmb_sent_waves),
+    .sent_phases_o(cmb_sent_phases),
+    .a_ret_tag_i(a_fill_index),
+    .a_ret_line_o(amo_fill_line),
+    .c_ret_slot_o(amo_ret_slot),
+    .tag_free_o(amo_tag_free),
+    .tag_free_index_o(amo_tag_free_index),
+    .ctrl_i(ctrl),
+    .perf_o(atomic_perf)
+  );
+
+  // fills and returning atomics share the fill port
+  assign a_fill_line = fill.tag[LinkTagW-1] ? amo_fill_line : mshr_fill_line;
+  assign c_fill_slot = c_op.src == SRC_AMORET ? amo_ret_slot : mshr_fill_slot;
+
+  // at most one unpushed entry per line, so one buffer pushes on the flush port at a time
+  assign c_push_flush_valid = wc_push_valid || cmb_push_valid;
+  assign c_push_flush = cmb_push_valid ? cmb_push : wc_push;
+  assign c_push_read_valid = mshr_push_valid || amo_push_valid;
+  assign c_push_read = amo_push_valid ? amo_push : mshr_push;
+
+  // write data by source
+  assign wd_data = wd_src == DATA_CMB ? cmb_wd_data : wc_wd_data;
+  assign wd_mask = wd_src == DATA_CMB ? cmb_wd_mask : wc_wd_mask;
+  assign wd_pending = wd_src == DATA_CMB ? cmb_wd_pending : wc_wd_pending;
+
+  // internal work: urgent store work, urgent drain, then background drains
+  assign int_pick_cmb = cmb_int_valid &&
+      (!wc_int_valid || (cmb_int_urgent && !wc_int_urgent));
+  assign store_int_valid = wc_int_valid || cmb_int_valid;
+  assign store_int_urgent = int_pick_cmb ? cmb_int_urgent : wc_int_urgent;
+  assign store_int = int_pick_cmb ? cmb_int : wc_int;
+  assign wc_int_ready = store_int_ready && !int_pick_cmb;
+  assign cmb_int_ready = store_int_ready && int_pick_cmb;
+
   // counted events
   always_comb begin
-    perf = pipe_perf | epoch_perf | store_perf | mshr_perf;
+    perf = pipe_perf | epoch_perf | store_perf | mshr_perf | atomic_perf;
   end
 
   al1_regs #(
@@ -471,6 +607,8 @@ module al1_top
   `AL1_ASSERT_INIT(BanksLegal, Banks == 2 || Banks == 4)
   `AL1_ASSERT_INIT(LinkLegal, LinkBytes == 32 || LinkBytes == 64)
 
+  `AL1_ASSERT_NEVER(OneFlushPush, wc_push_valid && cmb_push_valid)
+  `AL1_ASSERT_NEVER(OneReadPush, mshr_push_valid && amo_push_valid)
   `AL1_ASSERT_KNOWN(ReqReadyKnown, req_ready_o)
   `AL1_ASSERT_KNOWN(RspValidKnown, rsp_valid_o)
   `AL1_ASSERT_KNOWN(LinkReqValidKnown, link_req_valid_o)

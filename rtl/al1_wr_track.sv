@@ -379,7 +379,7 @@ module al1_wr_track
     sent_rec.waves  = '0;
     sent_rec.phases = sent_phases_i;
     sent_rec.line   = sent_entry_i.line;
-    if (sent_entry_i.kind == LINK_WRITE && sent_entry_i.data_src == DATA_WC) begin
+    if (sent_entry_i.kind inside {LINK_WRITE, LINK_REDUCE, LINK_ATOMIC}) begin
       sent_rec.kind  = TRACK_WRITE;
       sent_rec.waves = sent_waves_i;
     end else if (sent_entry_i.kind == LINK_SYS_REL) begin
