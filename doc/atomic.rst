@@ -113,11 +113,19 @@ An open entry is closed by:
 A closed entry is pushed by the C-stage operation that meets it or by the combining drain, an
 internal operation (``SRC_CMB_DRAIN``) that pushes the oldest closed entry. The drain is offered
 whenever a closed entry exists and becomes urgent when a closed entry has waited more than 16
-cycles or no entry is left to reserve.
+cycles or no entry is left to reserve. It shares the internal-operation port of stage A with the
+store path: urgent store-path work goes first, then an urgent combining drain, then background
+store-path work, then a background combining drain.
 
 At most one unpushed entry (open or closed) exists per line across the write-combining buffer and
-the combining buffer. A pushed entry leaves the line lookup and keeps its data until the link has
-sent its last write-data beat, then it is free.
+the combining buffer. A pushed entry leaves the line lookup and keeps its data until the link sends
+its first write-data beat. In that cycle the whole line and its valid bytes are copied into a
+one-line staging register, from which the remaining beats are sent, and the entry is free.
+
+Every legal front atomic reserves one entry at A and gives the reservation back at its C. The
+reservation is available when the free entries, plus the one given back by the atomic at C in the
+same cycle unless that atomic opens an entry, exceed the reserved ones. Merges into one open entry
+therefore need no free entry beyond the reservations of the atomics in flight.
 
 Accumulation timing
 ~~~~~~~~~~~~~~~~~~~
@@ -125,8 +133,10 @@ Accumulation timing
 The merge decision is made at C. The entry is read at D and the combined value is written at E.
 When the operation ahead in the pipe wrote the same entry, its E result is bypassed into the next
 merge, so merges into one entry are accepted at one per cycle. An entry is data-pending while an
-operation for it is at D or E. A data-pending entry may be closed and pushed; the link reads an
-entry's data only when it sends the write data and waits while the entry is data-pending.
+operation for it is at D or E. A data-pending entry may be closed and pushed. The link reads an
+entry's data only when it sends the write data and holds the first beat while the entry is
+data-pending. A write-combining entry written through by an in-place atomic is data-pending from
+the atomic's C until its E result has been written, and the link waits for it in the same way.
 
 Returning atomics
 -----------------
@@ -162,7 +172,7 @@ Unit ports (``al1_atomic``)
      - Meaning
    * - ``avail_o``
      - out
-     - A free entry exists beyond the reserved ones.
+     - A free entry exists beyond the reserved ones (see above).
    * - ``a_take_i``
      - in
      - Reserve one entry at A (every legal front atomic). Released at the atomic's C.
@@ -199,10 +209,11 @@ Unit ports (``al1_atomic``)
      - Data and valid bytes of that beat (combinational).
    * - ``wd_pending_o``
      - out
-     - The entry selected by ``wd_index_i`` is data-pending.
-   * - ``wd_done_i``, ``wd_done_index_i``
+     - Beat 0 is selected and the entry selected by ``wd_index_i`` is data-pending.
+   * - ``wd_take_i``
      - in
-     - Last beat of an entry sent; the entry is freed.
+     - The link sends the selected beat of a combining entry in this cycle. On beat 0 the line is
+       copied to the staging register and the entry is freed.
    * - ``sent_valid_i``, ``sent_tag_i``, ``sent_entry_i``
      - in
      - The link sent a message with that write tag.

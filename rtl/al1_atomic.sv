@@ -45,8 +45,7 @@ module al1_atomic
     output logic [ LinkBits-1:0] wd_data_o,
     output logic [LinkBytes-1:0] wd_mask_o,
     output logic                 wd_pending_o,
-    input  logic                 wd_done_i,
-    input  logic [ LinkIdxW-1:0] wd_done_index_i,
+    input  logic                 wd_take_i,
 
     // link tag events
     input  logic                    sent_valid_i,
@@ -98,6 +97,11 @@ module al1_atomic
   logic       [    CountW-1:0] reserved_q;
   logic       [ InFlightW-1:0] drains_q;
   logic       [CmbEntries-1:0] match_q;
+
+  // write-data staging
+  line_data_t                  stage_data_q;
+  byte_mask_t                  stage_bytes_q;
+  logic                        wd_first;
 
   // returning atomics by write tag
   line_addr_t                  tag_line_q    [ WriteTags];
@@ -160,6 +164,8 @@ module al1_atomic
   line_data_t                  e_result;
   line_data_t                  result_q;
 
+  assign wd_first = wd_take_i && wd_beat_i == '0;
+
   // entry views from flops
   always_comb begin
     free_count   = '0;
@@ -191,7 +197,10 @@ module al1_atomic
     end
   end
 
-  assign avail_o = free_count > reserved_q;
+  // The op at C gives its reservation back in this cycle, so a merge leaves room for the next
+  // atomic at once. Without this a four-entry buffer admits only two atomics in three cycles.
+  assign avail_o = (CountW + 1)'(free_count) + (CountW + 1)'(c_atomic) >
+      (CountW + 1)'(reserved_q) + (CountW + 1)'(open_new);
 
   // Close the oldest open entry only while nothing else is on its way out, because a closed or
   // pushed entry frees a place without giving up more combining.
@@ -268,7 +277,7 @@ module al1_atomic
       if (buffer_full && oldest_open == EntryW'(i)) state_d[i] = CMB_CLOSED;
       if (open_new && free_slot == EntryW'(i)) state_d[i] = c_remote ? CMB_PUSHED : CMB_OPEN;
       if ((push_hit || push_drain) && push_slot == EntryW'(i)) state_d[i] = CMB_PUSHED;
-      if (wd_done_i && wd_done_index_i == LinkIdxW'(i)) state_d[i] = CMB_FREE;
+      if (wd_first && wd_index_i == LinkIdxW'(i)) state_d[i] = CMB_FREE;
     end
   end
 
@@ -384,17 +393,26 @@ module al1_atomic
       .result_o (e_result)
   );
 
-  // write data by link beat
+  // Write data by link beat. The first beat comes from the entry, which is then copied into the
+  // staging register and freed, so the entry is reused while the rest of the line is sent.
   always_comb begin
     logic [LinkBeats-1:0][ LinkBits-1:0] beats;
     logic [LinkBeats-1:0][LinkBytes-1:0] masks;
     logic [   EntryW-1:0]                slot;
     slot = wd_index_i[EntryW-1:0];
-    beats = data_q[slot];
-    masks = bytes_q[slot];
+    beats = wd_beat_i == '0 ? data_q[slot] : stage_data_q;
+    masks = wd_beat_i == '0 ? bytes_q[slot] : stage_bytes_q;
     wd_data_o = beats[wd_beat_i[BeatW-1:0]];
     wd_mask_o = masks[wd_beat_i[BeatW-1:0]];
-    wd_pending_o = (d_valid_q && d_entry_q == slot) || (e_valid_q && e_entry_q == slot);
+    wd_pending_o = wd_beat_i == '0 &&
+        ((d_valid_q && d_entry_q == slot) || (e_valid_q && e_entry_q == slot));
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wd_first) begin
+      stage_data_q  <= data_q[wd_index_i[EntryW-1:0]];
+      stage_bytes_q <= bytes_q[wd_index_i[EntryW-1:0]];
+    end
   end
 
   // tracking copy of the sent entry
@@ -440,7 +458,7 @@ module al1_atomic
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{t_valid_i, t_op_i, c_op_i, ctrl_i, wd_index_i, wd_beat_i, wd_done_index_i,
+  assign unused_inputs = ^{t_valid_i, t_op_i, c_op_i, ctrl_i, wd_index_i,
                            sent_tag_i, sent_entry_i, a_ret_tag_i};
 
   // checks
@@ -470,14 +488,12 @@ module al1_atomic
   `AL1_ASSERT_NEVER(MergeIntoClosed, merge && !is_open[hit_slot])
   `AL1_ASSERT_NEVER(PushOfPushed,
                     (push_hit || push_drain) && !(is_open[push_slot] || is_closed[push_slot]))
-  `AL1_ASSERT(
-      WdDoneOnPushed,
-      wd_done_i |-> 32'(wd_done_index_i) < CmbEntries && is_pushed[wd_done_index_i[EntryW-1:0]])
+  `AL1_ASSERT(WdTakeOnPushed,
+              wd_first |-> 32'(wd_index_i) < CmbEntries && is_pushed[wd_index_i[EntryW-1:0]])
+  `AL1_ASSERT_NEVER(WdTakeWhilePending, wd_take_i && wd_pending_o)
   `AL1_ASSERT(
       SentOnPushed,
       sent_valid_i && sent_entry_i.data_src == DATA_CMB |-> 32'(sent_entry_i.index) < CmbEntries && is_pushed[sent_entry_i.index[EntryW-1:0]])
-  `AL1_ASSERT(DoneNotPending,
-              wd_done_i |-> !(d_valid_q && d_entry_q == wd_done_index_i[EntryW-1:0]))
   `AL1_ASSERT_KNOWN(PushValidKnown, c_push_valid_o)
   `AL1_ASSERT_KNOWN(AmoPushValidKnown, c_amo_push_valid_o)
   `AL1_ASSERT_KNOWN(IntValidKnown, int_valid_o)

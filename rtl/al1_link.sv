@@ -32,6 +32,7 @@ module al1_link
     input  logic      [ LinkBits-1:0] wd_data_i,
     input  logic      [LinkBytes-1:0] wd_mask_i,
     input  logic                      wd_pending_i,
+    output logic                      wd_take_o,
     output logic                      wd_done_o,
     output logic      [ LinkIdxW-1:0] wd_done_index_o,
 
@@ -229,6 +230,7 @@ module al1_link
   assign wd_last = wd_beat_q == LinkBeatW'(LinkBeats - 1);
   assign wd_index_o = wd_head;
   assign wd_src_o = wd_head_src;
+  assign wd_take_o = wd_send;
   assign wd_beat_o = wd_beat_q;
   assign wd_done_o = wd_send && wd_last;
   assign wd_done_index_o = wd_head;

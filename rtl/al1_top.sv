@@ -185,6 +185,7 @@ module al1_top
   logic [LinkBits-1:0] wd_data;
   logic [LinkBytes-1:0] wd_mask;
   logic wd_pending;
+  logic wd_take;
   logic [LinkBits-1:0] wc_wd_data;
   logic [LinkBytes-1:0] wc_wd_mask;
   logic wc_wd_pending;
@@ -464,6 +465,7 @@ module al1_top
     .wd_data_i(wd_data),
     .wd_mask_i(wd_mask),
     .wd_pending_i(wd_pending),
+    .wd_take_o(wd_take),
     .wd_done_o(wd_done),
     .wd_done_index_o(wd_done_index),
     .sent_valid_o(sent_valid),
@@ -526,8 +528,7 @@ module al1_top
     .wd_data_o(cmb_wd_data),
     .wd_mask_o(cmb_wd_mask),
     .wd_pending_o(cmb_wd_pending),
-    .wd_done_i(wd_done && wd_src == DATA_CMB),
-    .wd_done_index_i(wd_done_index),
+    .wd_take_i(wd_take && wd_src == DATA_CMB),
     .sent_valid_i(sent_valid),
     .sent_tag_i(sent_tag),
     .sent_entry_i(sent_entry),
