@@ -16,7 +16,7 @@ WAIVERS := rtl/lint/verilator.vlt
 # finds it useless at the values of one build.
 SLANG_WAIVERS := -Wno-useless-cast
 
-UNIT_TESTS := tb_al1_ram tb_al1_fifo
+UNIT_TESTS := tb_al1_ram tb_al1_fifo tb_al1_atomic
 include dv/tests.mk
 
 # every variable starts random (--x-initial unique with +verilator+rand+reset+2 at run time)

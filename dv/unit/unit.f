@@ -1,4 +1,5 @@
 +incdir+rtl
+rtl/al1_pkg.sv
 rtl/ram/al1_ram_1r1w.sv
 rtl/ram/al1_ram_sp.sv
 rtl/al1_fifo.sv
@@ -10,3 +11,9 @@ dv/unit/tb_al1_ram_case.sv
 dv/unit/tb_al1_ram.sv
 dv/unit/tb_al1_fifo_case.sv
 dv/unit/tb_al1_fifo.sv
+rtl/al1_amo_alu.sv
+rtl/al1_atomic.sv
+dv/unit/tb_al1_atomic_pkg.sv
+dv/unit/tb_al1_atomic_alu.sv
+dv/unit/tb_al1_atomic_case.sv
+dv/unit/tb_al1_atomic.sv
