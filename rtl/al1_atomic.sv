@@ -198,7 +198,7 @@ module al1_atomic
   end
 
   // The op at C gives its reservation back in this cycle, so a merge leaves room for the next
-  // atomic at once. Without this a four-entry buffer admits only two atomics in three cycles.
+  // atomic at once. Without it, merges into one entry stall while the other entries are pushed.
   assign avail_o = (CountW + 1)'(free_count) + (CountW + 1)'(c_atomic) >
       (CountW + 1)'(reserved_q) + (CountW + 1)'(open_new);
 
