@@ -1,1 +1,3 @@
-ATOMIC_TESTS :=
+ATOMIC_TESTS := atomic_hot_counter atomic_hot_release atomic_load_pending atomic_dr1_fill \
+  atomic_dr4_release atomic_store_reduce atomic_dr13_drain atomic_return atomic_illegal \
+  atomic_random

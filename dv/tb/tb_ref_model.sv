@@ -39,10 +39,13 @@ module tb_ref_model
 
   localparam int unsigned WaveSlots = 1 << WaveW;
 
-  typedef enum logic [1:0] {
-    VER_INIT   = 2'd0,
-    VER_LOCAL  = 2'd1,
-    VER_REMOTE = 2'd2
+  // VER_ATOMIC is a device or system atomic (performed by L2), VER_ATOMIC_WG a workgroup one
+  typedef enum logic [2:0] {
+    VER_INIT      = 3'd0,
+    VER_LOCAL     = 3'd1,
+    VER_REMOTE    = 3'd2,
+    VER_ATOMIC    = 3'd3,
+    VER_ATOMIC_WG = 3'd4
   } ver_kind_e;
 
   // one value of one byte; t_l2 is the cycle it reached L2 (-1 while only in the L1)
@@ -65,6 +68,7 @@ module tb_ref_model
     byte_mask_t mask;
     logic       illegal;
     logic       system;
+    logic       atomic;
   } load_t;
 
   typedef struct packed {
@@ -78,6 +82,23 @@ module tb_ref_model
     logic [5:0] wave;
     int         remaining;
   } store_t;
+
+  // a write-type link message: its kind and the newest request it can contain
+  typedef struct packed {
+    link_kind_e kind;
+    link_tag_t  tag;
+    amo_e       amo;
+    logic       wide;
+    longint     bound;
+  } write_msg_t;
+
+  typedef struct packed {
+    amo_e amo;
+    logic wide;
+    logic ret;
+  } amo_class_t;
+
+  typedef write_msg_t write_msg_q_t[$];
 
   typedef load_t load_q_t[$];
   typedef sync_t sync_q_t[$];
@@ -128,6 +149,16 @@ module tb_ref_model
   longint acq_ready_low;
 
   bit sys_rel_tag[link_tag_t];
+
+  // atomics: old values a returning atomic must see, lane operations and link messages
+  line_data_t atomic_old[longint];
+  int unsigned atomic_lane_ops;
+  int unsigned reduce_lane_ops;
+  int unsigned reduce_msgs;
+  int unsigned atomic_msgs;
+  int unsigned reduce_msgs_line[line_addr_t];
+  write_msg_q_t write_order[line_addr_t];
+  amo_class_t atomic_class[longint];
   int unsigned l2_errors_seen;
 
   logic rsp_hold_q;
@@ -161,6 +192,10 @@ module tb_ref_model
     check_acq_latency = 1;
     acq_ready_low = 0;
     l2_errors_seen = 0;
+    atomic_lane_ops = 0;
+    reduce_lane_ops = 0;
+    reduce_msgs = 0;
+    atomic_msgs = 0;
     for (int w = 0; w < WaveSlots; w++) begin
       last_acq[w] = -1;
       acq_done[w] = 0;
@@ -202,8 +237,47 @@ module tb_ref_model
     return line_known.exists(line);
   endfunction
 
+  // atomic masks are whole words, and whole aligned word pairs at 64 bits
+  function automatic bit amo_mask_ok(byte_mask_t mask, logic wide);
+    for (int unsigned k = 0; k < LineWords; k++) begin
+      if (mask[4*k+:4] != 4'h0 && mask[4*k+:4] != 4'hf) return 0;
+    end
+    if (wide) begin
+      for (int unsigned e = 0; e < LineBytes / 8; e++) begin
+        if (mask[8*e+:8] != 8'h00 && mask[8*e+:8] != 8'hff) return 0;
+      end
+    end
+    return 1;
+  endfunction
+
   function automatic bit illegal(req_t r);
-    return r.op > OP_RELEASE || r.scope == 2'd3 || r.wave >= Waves || r.op == OP_ATOMIC;
+    if (r.op > OP_RELEASE || r.scope == 2'd3 || r.wave >= Waves) return 1;
+    if (r.op == OP_ATOMIC) return r.amo > AMO_XOR || !amo_mask_ok(r.mask, r.amo_wide);
+    return 0;
+  endfunction
+
+  // one element of an atomic, computed independently of the L2 model
+  function automatic logic [63:0] amo_apply(amo_e amo, logic wide, logic [63:0] old,
+                                            logic [63:0] operand);
+    logic [63:0] a;
+    logic [63:0] b;
+    logic signed_less;
+    logic unsigned_less;
+    a = wide ? old : {32'h0, old[31:0]};
+    b = wide ? operand : {32'h0, operand[31:0]};
+    unsigned_less = a < b;
+    if (wide) signed_less = $signed(a) < $signed(b);
+    else signed_less = $signed(a[31:0]) < $signed(b[31:0]);
+    case (amo)
+      AMO_ADD:  return a + b;
+      AMO_SMIN: return signed_less ? a : b;
+      AMO_SMAX: return signed_less ? b : a;
+      AMO_UMIN: return unsigned_less ? a : b;
+      AMO_UMAX: return unsigned_less ? b : a;
+      AMO_AND:  return a & b;
+      AMO_OR:   return a | b;
+      default:  return a ^ b;
+    endcase
   endfunction
 
   function automatic bit returns_data(req_t r);
@@ -311,6 +385,47 @@ module tb_ref_model
     end
   endfunction
 
+  // Accepted atomic: a new version of every byte of its elements, computed on the newest value.
+  // The L1 orders the atomic against every earlier request to its line, so this is the value the
+  // operation must meet, provided no remote writer touches the word meanwhile.
+  function automatic void accept_atomic(req_t r);
+    int unsigned size = r.amo_wide ? 8 : 4;
+    line_data_t old;
+    int n = 0;
+    if (!line_known.exists(r.line)) begin
+      fail($sformatf("atomic to line %h that the testbench never initialised", r.line));
+      return;
+    end
+    old = model_line(r.line);
+    if (r.amo_return) atomic_old[seq] = old;
+    atomic_class[seq] = '{amo: r.amo, wide: r.amo_wide, ret: r.amo_return};
+    for (int unsigned e = 0; e < LineBytes / size; e++) begin
+      logic [63:0] value;
+      if (r.mask[size*e] == 1'b0) continue;
+      if (r.amo_wide) value = amo_apply(r.amo, 1'b1, old[64*e+:64], r.data[64*e+:64]);
+      else value = amo_apply(r.amo, 1'b0, {32'h0, old[32*e+:32]}, {32'h0, r.data[32*e+:32]});
+      atomic_lane_ops++;
+      if (!r.amo_return && r.scope != SCOPE_WG) reduce_lane_ops++;
+      for (int unsigned b = 0; b < size; b++) begin
+        version_t v;
+        v = '{
+            value: value[8*b+:8],
+            kind: r.scope == SCOPE_WG ? VER_ATOMIC_WG : VER_ATOMIC,
+            wave: r.wave,
+            seq: seq,
+            t_vis: cycle,
+            t_l2: -1
+        };
+        history[key(r.line, size * e + b)].push_back(v);
+        n++;
+      end
+    end
+    if (n != 0) begin
+      stores[seq] = '{wave: r.wave, remaining: n};
+      unperformed[r.wave][seq] = 1;
+    end
+  endfunction
+
   function automatic void performed(longint store_seq);
     store_t s;
     if (!stores.exists(store_seq)) return;
@@ -323,12 +438,34 @@ module tb_ref_model
     end
   endfunction
 
+  function automatic bit is_atomic(ver_kind_e kind);
+    return kind == VER_ATOMIC || kind == VER_ATOMIC_WG;
+  endfunction
+
+  // A WRITE carries stores and workgroup atomics written through, a REDUCE no-return atomics of
+  // its opcode and width, an ATOMIC one returning atomic. Each ends where a request of another
+  // class closed its entry.
+  function automatic bit fits_message(version_t v, write_msg_t m);
+    amo_class_t c;
+    if (m.kind == LINK_WRITE) return v.kind == VER_LOCAL || v.kind == VER_ATOMIC_WG;
+    if (!is_atomic(v.kind) || !atomic_class.exists(v.seq)) return 0;
+    c = atomic_class[v.seq];
+    return c.amo == m.amo && c.wide == m.wide && c.ret == (m.kind == LINK_ATOMIC);
+  endfunction
+
   // a write performed by L2
   function automatic void l2_write(line_addr_t line, byte_mask_t mask, line_data_t data,
                                    bit remote);
+    write_msg_t msg;
+    bit have_msg = 0;
     if (!line_known.exists(line)) begin
       fail($sformatf("L2 performed a write to line %h that no request touched", line));
       return;
+    end
+    // L2 performs the messages of one line in the order they arrived
+    if (!remote && write_order.exists(line) && write_order[line].size() != 0) begin
+      msg = write_order[line].pop_front();
+      have_msg = 1;
     end
     for (int unsigned b = 0; b < LineBytes; b++) begin
       longint k;
@@ -338,6 +475,16 @@ module tb_ref_model
       fp = first_pending[k];
       if (remote) begin
         version_t v;
+        for (int i = fp; i < history[k].size(); i++) begin
+          if (is_atomic(history[k][i].kind)) begin
+            fail($sformatf(
+                 "remote write to line %h byte %0d meets a pending atomic, which the model cannot order",
+                 line,
+                 b
+                 ));
+            break;
+          end
+        end
         v = '{
             value: byte_of(data, b),
             kind: VER_REMOTE,
@@ -350,20 +497,49 @@ module tb_ref_model
         first_pending[k] = fp + 1;
       end else begin
         int match = -1;
-        for (int i = history[k].size() - 1; i >= int'(fp); i--) begin
-          if (history[k][i].value == byte_of(data, b)) begin
-            match = i;
-            break;
+        bit with_atomics = 0;
+        for (int i = fp; i < history[k].size(); i++) with_atomics |= is_atomic(history[k][i].kind);
+        if (fp > 0) with_atomics |= is_atomic(history[k][fp-1].kind);
+        if (with_atomics && have_msg) begin
+          // bytes touched by atomics: only the requests this message can hold
+          for (int i = fp; i < history[k].size(); i++) begin
+            if (!fits_message(history[k][i], msg) || history[k][i].seq > msg.bound) break;
+            if (msg.kind == LINK_ATOMIC && history[k][i].seq != history[k][fp].seq) break;
+            if (history[k][i].value == byte_of(data, b)) match = i;
+          end
+        end else begin
+          for (int i = history[k].size() - 1; i >= int'(fp); i--) begin
+            if (history[k][i].value == byte_of(data, b)) begin
+              match = i;
+              break;
+            end
           end
         end
+        // an atomic that leaves its word unchanged repeats the value already performed
+        if (match < 0 && fp > 0 && is_atomic(history[k][fp-1].kind) &&
+            history[k][fp-1].value == byte_of(data, b)) begin
+          continue;
+        end
         if (match < 0) begin
+          string versions = "";
+          for (int i = (fp > 0 ? fp - 1 : 0); i < history[k].size(); i++) begin
+            versions = {
+              versions,
+              $sformatf(
+                  " %h(kind %0d seq %0d)", history[k][i].value, history[k][i].kind, history[k][i].seq
+              )
+            };
+          end
           fail($sformatf(
-               "L2 write of line %h byte %0d value %h matches no pending accepted store",
+               "L2 write of line %h byte %0d value %h (message kind %0d, requests up to seq %0d) matches no pending accepted store or atomic; last performed and pending:%s",
                line,
                b,
                byte_of(
                    data, b
-               )
+               ),
+               have_msg ? int'(msg.kind) : -1,
+               have_msg ? msg.bound : -1,
+               versions
                ));
           continue;
         end
@@ -403,7 +579,10 @@ module tb_ref_model
         string allowed = "";
         for (int i = 0; i < history[k].size(); i++) begin
           version_t v = history[k][i];
-          if ((v.t_l2 >= 0 && v.t_l2 < t_a) || (v.kind == VER_LOCAL && v.seq < ld.seq)) lower = i;
+          if ((v.t_l2 >= 0 && v.t_l2 < t_a) ||
+              ((v.kind == VER_LOCAL || is_atomic(v.kind)) && v.seq < ld.seq)) begin
+            lower = i;
+          end
         end
         for (int i = lower; i < history[k].size(); i++) begin
           version_t v = history[k][i];
@@ -433,6 +612,27 @@ module tb_ref_model
     end
   endfunction
 
+  // a returning atomic gets exactly the value its operation was performed on
+  function automatic void check_atomic_data(load_t ld, rsp_t r);
+    line_data_t old = atomic_old[ld.seq];
+    atomic_old.delete(ld.seq);
+    for (int unsigned lane = 0; lane < LineWords; lane++) begin
+      if (!r.lanes[lane]) continue;
+      if (r.data[32*lane+:32] != old[32*lane+:32]) begin
+        fail($sformatf(
+             "atomic seq %0d wave %0d line %h lane %0d returned %h, expected old value %h",
+             ld.seq,
+             r.wave,
+             ld.line,
+             lane,
+             r.data[32*lane+:32],
+             old[32*lane+:32]
+             ));
+        return;
+      end
+    end
+  endfunction
+
   function automatic void on_request(req_t r);
     bit bad = illegal(r);
     seq++;
@@ -445,7 +645,8 @@ module tb_ref_model
           line: r.line,
           mask: r.mask,
           illegal: bad,
-          system: r.scope == SCOPE_SYS
+          system: r.scope == SCOPE_SYS,
+          atomic: r.op == OP_ATOMIC
       };
       load_q[r.wave].push_back(ld);
       if (!bad && !line_known.exists(r.line)) begin
@@ -464,6 +665,7 @@ module tb_ref_model
     end else if (r.op == OP_STORE && !bad) begin
       accept_store(r);
     end
+    if (r.op == OP_ATOMIC && !bad) accept_atomic(r);
   endfunction
 
   function automatic void on_response(rsp_t r);
@@ -500,6 +702,8 @@ module tb_ref_model
       if (!allow_load_error) begin
         fail($sformatf("load seq %0d wave %0d line %h returned an error", ld.seq, r.wave, ld.line));
       end
+    end else if (ld.atomic) begin
+      check_atomic_data(ld, r);
     end else begin
       check_load_data(ld, r);
     end
@@ -577,13 +781,46 @@ module tb_ref_model
     end
   endfunction
 
+  // a message acknowledged with an error was never performed
+  function automatic void drop_write_msg(link_tag_t tag);
+    foreach (write_order[line]) begin
+      foreach (write_order[line][i]) begin
+        if (write_order[line][i].tag == tag) begin
+          write_order[line].delete(i);
+          return;
+        end
+      end
+    end
+  endfunction
+
   function automatic void on_link();
+    if (link_req_valid_i && (link_req_i.kind == LINK_WRITE || link_req_i.kind == LINK_REDUCE ||
+                             link_req_i.kind == LINK_ATOMIC)) begin
+      write_msg_t m;
+      m = '{
+          kind: link_req_i.kind,
+          tag: link_req_i.tag,
+          amo: link_req_i.amo,
+          wide: link_req_i.amo_wide,
+          bound: seq
+      };
+      write_order[link_req_i.line].push_back(m);
+    end
+    if (link_rsp_valid_i && link_rsp_i.error && link_rsp_i.tag[LinkTagW-1]) begin
+      drop_write_msg(link_rsp_i.tag);
+    end
     if (link_req_valid_i) begin
       case (link_req_i.kind)
         LINK_WRITE: begin
           if (write_msgs.exists(link_req_i.line)) write_msgs[link_req_i.line]++;
           else write_msgs[link_req_i.line] = 1;
         end
+        LINK_REDUCE: begin
+          reduce_msgs++;
+          if (reduce_msgs_line.exists(link_req_i.line)) reduce_msgs_line[link_req_i.line]++;
+          else reduce_msgs_line[link_req_i.line] = 1;
+        end
+        LINK_ATOMIC: atomic_msgs++;
         LINK_SYS_ACQ: sys_acq_msgs++;
         LINK_SYS_REL: begin
           sys_rel_msgs++;

@@ -1,6 +1,516 @@
+// atomic tests, included in the body of tb_top after the common tests
+
+localparam logic [ApbAddrW-1:0] AtomicTimeoutAddr = 12'h014;
+localparam logic [ApbAddrW-1:0] AtomicCntLanesAddr = 12'h05c;
+localparam logic [ApbAddrW-1:0] AtomicCntReduceAddr = 12'h060;
+localparam int unsigned AtomicHotRatio = 8;
+
+// operand helpers
+function automatic logic [63:0] edge_value(bit wide);
+  logic [63:0] narrow[7] = '{
+      64'h0,
+      64'h1,
+      64'h7fff_ffff,
+      64'h8000_0000,
+      64'hffff_ffff,
+      64'h8000_0001,
+      64'hffff_fffe
+  };
+  logic [63:0] broad[9] = '{
+      64'h0,
+      64'h1,
+      64'h7fff_ffff_ffff_ffff,
+      64'h8000_0000_0000_0000,
+      64'hffff_ffff_ffff_ffff,
+      64'h0000_0000_ffff_ffff,
+      64'h0000_0001_0000_0000,
+      64'h8000_0000_0000_0001,
+      64'hffff_ffff_8000_0000
+  };
+  if (wide) return broad[$urandom_range(8, 0)];
+  return narrow[$urandom_range(6, 0)];
+endfunction
+
+function automatic logic [63:0] edge_pair();
+  logic [63:0] low = edge_value(1'b0);
+  logic [63:0] high = edge_value(1'b0);
+  return {high[31:0], low[31:0]};
+endfunction
+
+// half the elements get an edge value, the rest random bits
+function automatic line_data_t atomic_operands(bit wide);
+  line_data_t data;
+  for (int unsigned e = 0; e < LineBytes / 8; e++) begin
+    if ($urandom_range(1, 0) == 0) begin
+      data[64*e+:64] = wide ? edge_value(1'b1) : edge_pair();
+    end else begin
+      data[64*e+:64] = {$urandom(), $urandom()};
+    end
+  end
+  return data;
+endfunction
+
+// a few lanes, often a single one
+function automatic lane_mask_t sparse_lanes();
+  lane_mask_t lanes = '0;
+  int unsigned count = $urandom_range(3, 0) == 0 ? 1 : $urandom_range(6, 1);
+  for (int unsigned i = 0; i < count; i++) lanes[$urandom_range(LineWords-1, 0)] = 1'b1;
+  return lanes;
+endfunction
+
+// a legal atomic mask: whole words, or whole aligned pairs at 64 bits
+function automatic byte_mask_t atomic_mask(bit wide, lane_mask_t lanes);
+  if (wide) begin
+    for (int unsigned k = 0; k < LineWords; k += 2) begin
+      if (lanes[k] || lanes[k+1]) lanes[k+:2] = 2'b11;
+    end
+  end
+  return lane_bytes(lanes);
+endfunction
+
+function automatic int unsigned lane_count(byte_mask_t mask);
+  return $countones(lanes_of(mask));
+endfunction
+
+function automatic req_t atomic_req(int unsigned wave, line_addr_t line, byte_mask_t mask, amo_e amo,
+                                    bit wide, bit ret, scope_e scope, line_data_t operands);
+  req_t r;
+  r = '0;
+  r.op = OP_ATOMIC;
+  r.wave = wave_t'(wave);
+  r.line = line;
+  r.mask = mask;
+  r.scope = scope;
+  r.data = operands;
+  r.amo = amo;
+  r.amo_wide = wide;
+  r.amo_return = ret;
+  return r;
+endfunction
+
+function automatic longint unsigned send_atomic(int unsigned wave, line_addr_t line,
+                                                byte_mask_t mask, amo_e amo, bit wide, bit ret,
+                                                scope_e scope, line_data_t operands);
+  return issue(atomic_req(wave, line, mask, amo, wide, ret, scope, operands));
+endfunction
+
+function automatic longint unsigned send_reduce(int unsigned wave, line_addr_t line,
+                                                byte_mask_t mask, amo_e amo = AMO_ADD,
+                                                bit wide = 0);
+  return send_atomic(wave, line, mask, amo, wide, 1'b0, SCOPE_DEV, atomic_operands(wide));
+endfunction
+
+// a store with the given bytes, used to plant edge values
+function automatic longint unsigned send_store_data(int unsigned wave, line_addr_t line,
+                                                    byte_mask_t mask, line_data_t data);
+  req_t r = make_req(OP_STORE, wave, line, mask, SCOPE_DEV);
+  r.data = data;
+  return issue(r);
+endfunction
+
+function automatic line_data_t edge_line();
+  line_data_t data;
+  for (int unsigned e = 0; e < LineBytes / 8; e++) begin
+    data[64*e+:64] = e % 2 == 0 ? edge_value(1'b1) : edge_pair();
+  end
+  return data;
+endfunction
+
+// register port
+task automatic atomic_apb(bit write, logic [ApbAddrW-1:0] addr, logic [31:0] wdata,
+                          output logic [31:0] rdata);
+  @(negedge clk);
+  apb_psel = 1'b1;
+  apb_penable = 1'b0;
+  apb_pwrite = write;
+  apb_paddr = addr;
+  apb_pwdata = wdata;
+  @(negedge clk);
+  apb_penable = 1'b1;
+  @(posedge clk);
+  while (!apb_pready) @(posedge clk);
+  rdata = apb_prdata;
+  if (apb_pslverr) u_ref.fail($sformatf("register access to %h ended with an error", addr));
+  @(negedge clk);
+  apb_psel = 1'b0;
+  apb_penable = 1'b0;
+  apb_pwrite = 1'b0;
+endtask
+
+task automatic set_cmb_timeout(int unsigned cycles);
+  logic [31:0] value;
+  atomic_apb(1'b0, AtomicTimeoutAddr, '0, value);
+  atomic_apb(1'b1, AtomicTimeoutAddr, {16'(cycles), value[15:0]}, value);
+endtask
+
+// every wave released and the L2 idle, so every reduction message has been counted
+task automatic drain_all();
+  longint start;
+  for (int unsigned w = 0; w < Waves; w++) void'(send_release(w));
+  wait_quiet();
+  start = u_ref.cycle;
+  while (!u_l2.idle() && u_ref.cycle - start < 5000) @(posedge clk);
+  if (!u_l2.idle()) u_ref.fail("L2 model not idle after releasing every wave");
+endtask
+
+// the counters agree with the link
+task automatic check_atomic_counters();
+  logic [31:0] lanes;
+  logic [31:0] reduces;
+  atomic_apb(1'b0, AtomicCntLanesAddr, '0, lanes);
+  atomic_apb(1'b0, AtomicCntReduceAddr, '0, reduces);
+  $display("CNT_LANES %0d, CNT_REDUCE %0d, REDUCE messages %0d, reduction lane operations %0d",
+           lanes, reduces, u_ref.reduce_msgs, u_ref.reduce_lane_ops);
+  if (reduces != u_ref.reduce_msgs) begin
+    u_ref.fail($sformatf("CNT_REDUCE reads %0d, the link carried %0d REDUCE messages", reduces,
+                         u_ref.reduce_msgs));
+  end
+  // each message carries the lanes of its opening request, between 1 and LineWords of them
+  if (lanes > u_ref.reduce_lane_ops ||
+      longint'(lanes) < longint'(u_ref.reduce_lane_ops) - longint'(LineWords * reduces)) begin
+    u_ref.fail($sformatf("CNT_LANES reads %0d for %0d lane operations in %0d messages", lanes,
+                         u_ref.reduce_lane_ops, reduces));
+  end
+endtask
+
+// hot counter: every wave adds to one line with sparse lane masks
+task automatic test_atomic_hot_counter(bit with_releases);
+  line_addr_t l = fresh_line();
+  int unsigned waves_used = Waves < 32 ? Waves : 32;
+  int unsigned requests = Large ? 4000 : 2000;
+  int unsigned lane_ops = 0;
+  int unsigned releases = 0;
+  int unsigned messages;
+  real ratio;
+  u_l2.set_random_latency(10, 40);
+  u_l2.set_credit_delay(0, 2);
+
+  // resident first, so the first reduction has a copy to invalidate
+  void'(send_load(0, l));
+  wait_quiet();
+  for (int unsigned n = 0; n < requests; n++) begin
+    byte_mask_t mask = lane_bytes(sparse_lanes());
+    while (u_coal.queued() > 4) @(posedge clk);
+    void'(send_atomic($urandom_range(waves_used - 1, 0), l, mask, AMO_ADD, 1'b0, 1'b0, SCOPE_DEV,
+                      random_line()));
+    lane_ops += lane_count(mask);
+    if (with_releases && $urandom_range(11, 0) == 0) begin
+      void'(send_release($urandom_range(waves_used - 1, 0), $urandom_range(3, 0) == 0 ?
+                         SCOPE_SYS : SCOPE_DEV));
+      releases++;
+    end
+    if (with_releases && $urandom_range(99, 0) == 0) void'(send_load($urandom_range(waves_used - 1,
+                                                                                    0), l));
+  end
+  drain_all();
+  messages = u_ref.reduce_msgs_line.exists(l) ? u_ref.reduce_msgs_line[l] : 0;
+  if (messages == 0) u_ref.fail("no REDUCE message reached the link");
+  ratio = real'(lane_ops) / real'(messages == 0 ? 1 : messages);
+  $display("%0d lane operations in %0d requests, %0d releases, %0d REDUCE messages", lane_ops,
+           requests, releases, messages);
+  if (with_releases) $display("lane operations per REDUCE message with releases: %0.3f", ratio);
+  else figure("hot_counter_lane_ops_per_message", ratio, real'(AtomicHotRatio));
+  check_atomic_counters();
+endtask
+
+// a load to a word that still has a pending combined reduction, from the same and another wave
+task automatic test_atomic_load_pending();
+  u_l2.set_fixed_latency(20);
+  for (int unsigned variant = 0; variant < 8; variant++) begin
+    for (int unsigned delay = 0; delay < 24; delay += (delay < 8 ? 1 : 4)) begin
+      line_addr_t l = fresh_line();
+      bit wide = variant[2];
+      int unsigned other = variant[0] ? 1 : 0;
+      longint unsigned id;
+      if (variant[1]) begin
+        void'(send_load(2, l));
+        wait_quiet();
+      end
+      // two merges into one entry, then the load
+      void'(send_reduce(0, l, atomic_mask(wide, 32'h0000_0003), AMO_ADD, wide));
+      id = send_reduce(3, l, atomic_mask(wide, 32'h0000_0011), AMO_ADD, wide);
+      wait_accepted(id);
+      wait_cycles(delay);
+      void'(send_load(other, l, lane_bytes(32'h0000_0001)));
+      void'(send_load(1 - other, l));
+      void'(send_reduce(0, l, atomic_mask(wide, 32'h0000_0001), AMO_XOR, wide));
+      void'(send_load(2, l, lane_bytes(32'h0000_0013)));
+      wait_quiet();
+    end
+  end
+  drain_all();
+endtask
+
+// DR-1: reduction and workgroup atomic to a line whose fill is in flight
+task automatic test_atomic_dr1();
+  u_l2.set_fixed_latency(30);
+  for (int unsigned kind = 0; kind < 3; kind++) begin
+    for (int unsigned variant = 0; variant < 2; variant++) begin
+      for (int unsigned delay = 0; delay < 40; delay += (delay < 6 ? 1 : 3)) begin
+        line_addr_t l = fresh_line();
+        byte_mask_t mask = lane_bytes(32'h0000_0f03);
+        longint unsigned id;
+        if (variant == 1) begin
+          // resident, and stale for wave 2 only
+          void'(send_load(3, l));
+          wait_quiet();
+          void'(send_load(4, fresh_line()));
+          wait_quiet();
+          void'(send_acquire(2));
+          wait_quiet();
+        end
+        id = send_load(variant == 1 ? 2 : 0, l);
+        wait_accepted(id);
+        wait_cycles(delay);
+        if (kind == 0) void'(send_reduce(1, l, mask));
+        else
+          void'(send_atomic(1, l, mask, AMO_ADD, 1'b0, kind == 2, SCOPE_WG, atomic_operands(0)));
+        void'(send_load(1, l));
+        void'(send_load(2, l));
+        void'(send_load(0, l));
+        wait_quiet();
+        // a second operation on the value the first one left
+        void'(send_atomic(5 % Waves, l, mask, AMO_ADD, 1'b0, 1'b1, SCOPE_WG, atomic_operands(0)));
+        void'(send_load(5 % Waves, l));
+        wait_quiet();
+      end
+    end
+  end
+  drain_all();
+endtask
+
+// DR-4: a workgroup atomic that hits, followed at once by a release, on an idle link
+task automatic test_atomic_dr4();
+  u_l2.set_fixed_latency(3);
+  for (int unsigned amo = 0; amo < 8; amo++) begin
+    for (int unsigned flags = 0; flags < 4; flags++) begin
+      line_addr_t l = fresh_line();
+      bit wide = flags[0];
+      bit ret = flags[1];
+      void'(send_load(0, l));
+      wait_quiet();
+      wait_cycles(10);
+      void'(send_atomic(0, l, atomic_mask(wide, lane_mask_t'($urandom()) | 32'h1), amo_e'(amo),
+                        wide, ret, SCOPE_WG, atomic_operands(wide)));
+      void'(send_release(0));
+      wait_quiet();
+      void'(send_acquire(1));
+      void'(send_load(1, l));
+      wait_quiet();
+      // the same with the release from another wave and a store joining the line
+      wait_cycles(10);
+      void'(send_atomic(0, l, atomic_mask(wide, 32'h8000_0001), amo_e'(amo), wide, ret, SCOPE_WG,
+                        atomic_operands(wide)));
+      void'(send_store(0, l, lane_bytes(32'h0000_0100)));
+      void'(send_release(0));
+      void'(send_release(1));
+      wait_quiet();
+    end
+  end
+  drain_all();
+endtask
+
+// DR-6: store and reduction to one line back to back, in both orders
+task automatic test_atomic_store_reduce();
+  u_l2.set_random_latency(5, 30);
+  for (int unsigned variant = 0; variant < 16; variant++) begin
+    for (int unsigned round = 0; round < 4; round++) begin
+      line_addr_t l = fresh_line();
+      bit reduce_first = variant[0];
+      int unsigned second_wave = variant[1] ? 1 : 0;
+      lane_mask_t store_lanes = variant[2] ? 32'h0000_00ff : 32'h0000_ff00;
+      bit resident = variant[3];
+      if (resident) begin
+        void'(send_load(2, l));
+        wait_quiet();
+      end
+      if (reduce_first) begin
+        void'(send_reduce(0, l, lane_bytes(32'h0000_0f0f)));
+        void'(send_store(second_wave, l, lane_bytes(store_lanes)));
+      end else begin
+        void'(send_store(0, l, lane_bytes(store_lanes)));
+        void'(send_reduce(second_wave, l, lane_bytes(32'h0000_0f0f)));
+      end
+      void'(send_reduce(0, l, lane_bytes(32'h0000_00f0), AMO_ADD));
+      if (round % 2 == 1) void'(send_release(0));
+      void'(send_load(0, l));
+      void'(send_load(1, l));
+      wait_quiet();
+    end
+  end
+  drain_all();
+endtask
+
+// DR-13: one merge per cycle while entries close on a short timeout and drain
+task automatic test_atomic_dr13();
+  line_addr_t l = fresh_line();
+  int unsigned requests = 1200;
+  longint first_cycle;
+  longint last_cycle;
+  longint unsigned first_id;
+  real rate;
+  u_l2.set_random_latency(10, 30);
+  u_l2.set_credit_delay(0, 1);
+  for (int unsigned phase = 0; phase < 3; phase++) begin
+    amo_e amo = phase == 0 ? AMO_ADD : (phase == 1 ? AMO_UMAX : AMO_XOR);
+    set_cmb_timeout(phase == 2 ? 3 : 8);
+    first_id = u_coal.accepted + 1;
+    for (int unsigned n = 0; n < requests; n++) begin
+      byte_mask_t mask = lane_bytes(sparse_lanes());
+      while (u_coal.queued() > 8) @(posedge clk);
+      void'(send_atomic(n % Waves, l, mask, amo, 1'b0, 1'b0, SCOPE_DEV, random_line()));
+      if (n == 0) begin
+        wait_accepted(first_id);
+        first_cycle = u_ref.cycle;
+      end
+    end
+    wait_accepted(first_id + requests - 1);
+    last_cycle = u_ref.cycle;
+    rate = real'(requests - 1) / real'(last_cycle - first_cycle);
+    figure($sformatf("dr13_merges_per_cycle_%0d", phase), rate, 0.9);
+    drain_all();
+  end
+  check_atomic_counters();
+endtask
+
+// returning atomics of every opcode, width and scope, then a random stream, in per-wave order
+task automatic test_atomic_return();
+  line_addr_t pool[$];
+  for (int unsigned i = 0; i < 4; i++) pool.push_back(fresh_line());
+  u_l2.set_random_latency(4, 40);
+
+  // edge values in every word first
+  foreach (pool[i]) void'(send_store_data(0, pool[i], '1, edge_line()));
+  void'(send_release(0));
+  wait_quiet();
+
+  for (int unsigned scope = 0; scope < 3; scope++) begin
+    for (int unsigned amo = 0; amo < 8; amo++) begin
+      for (int unsigned wide = 0; wide < 2; wide++) begin
+        line_addr_t l = pool[(amo + scope) % pool.size()];
+        int unsigned w = (amo * 2 + wide) % Waves;
+        if (scope == 0 && amo % 2 == 0) void'(send_load(w, l));
+        void'(send_atomic(w, l, atomic_mask(wide, lane_mask_t'($urandom()) | 32'h3), amo_e'(amo),
+                          wide, 1'b1, scope_e'(scope), atomic_operands(wide)));
+      end
+    end
+    wait_quiet();
+  end
+
+  u_coal.set_backpressure(100, 200, 0, 100);
+  for (int unsigned n = 0; n < (Large ? 3000 : 2000); n++) begin
+    int unsigned w = $urandom_range(Waves - 1, 0);
+    line_addr_t l = pool[$urandom_range(pool.size()-1, 0)];
+    int unsigned kind = $urandom_range(99, 0);
+    bit wide = $urandom_range(1, 0);
+    while (u_coal.queued() > 3) @(posedge clk);
+    if (kind < 50) begin
+      void'(send_atomic(w, l, atomic_mask(wide, sparse_lanes()), amo_e'($urandom_range(7, 0)),
+                        wide, 1'b1, scope_e'($urandom_range(2, 0)), atomic_operands(wide)));
+    end else if (kind < 65) begin
+      void'(send_load(w, l, random_mask()));
+    end else if (kind < 75) begin
+      // store values must not repeat, or the model cannot tell which store a write carried
+      void'(send_store(w, l, atomic_mask(wide, sparse_lanes())));
+    end else if (kind < 85) begin
+      void'(send_atomic(w, l, atomic_mask(wide, sparse_lanes()), amo_e'($urandom_range(7, 0)),
+                        wide, 1'b0, scope_e'($urandom_range(2, 0)), atomic_operands(wide)));
+    end else if (kind < 92) begin
+      void'(send_release(w, scope_e'($urandom_range(2, 0))));
+    end else begin
+      void'(send_acquire(w, scope_e'($urandom_range(2, 0))));
+    end
+  end
+  wait_quiet();
+  u_coal.set_backpressure(0, 0, 0, 0);
+  drain_all();
+endtask
+
+// illegal atomics: opcodes 8 to 15, masks that are not whole words or whole pairs
+task automatic test_atomic_illegal();
+  line_addr_t l = fresh_line();
+  u_l2.set_fixed_latency(10);
+  void'(send_load(0, l));
+  wait_quiet();
+  for (int unsigned n = 0; n < 48; n++) begin
+    req_t r;
+    int unsigned kind = n % 3;
+    bit wide = kind == 2 ? 1'b1 : n[3];
+    byte_mask_t mask = atomic_mask(wide, sparse_lanes());
+    amo_e amo = amo_e'($urandom_range(7, 0));
+    if (kind == 0) amo = amo_e'(8 + $urandom_range(7, 0));
+    else if (kind == 1) mask[4*$urandom_range(LineWords-1, 0)+$urandom_range(3, 0)] ^= 1'b1;
+    else begin
+      lane_mask_t lanes = '0;
+      lanes[2*$urandom_range(LineWords/2-1, 0)+$urandom_range(1, 0)] = 1'b1;
+      mask = lane_bytes(lanes);
+    end
+    r = atomic_req(n % Waves, l, mask, amo, wide, n[4], scope_e'(n % 3), atomic_operands(wide));
+    if (!u_ref.illegal(r)) u_ref.fail("the test built a legal atomic where it meant an illegal one");
+    void'(issue(r));
+    void'(send_load((n + 1) % Waves, l));
+    wait_quiet();
+  end
+  drain_all();
+endtask
+
+// random atomics, stores, loads, acquires and releases over a few lines, no remote writers
+task automatic test_atomic_random();
+  line_addr_t pool[$];
+  for (int unsigned i = 0; i < Ways + 1; i++) pool.push_back(line_at(6, 8 + i));
+  pool.push_back(line_at(7, 8));
+  u_l2.set_random_latency(2, 60);
+  u_l2.set_credit_delay(0, 3);
+  u_l2.set_rsp_gap_rate(100);
+  set_cmb_timeout($urandom_range(40, 4));
+  for (int unsigned n = 0; n < (Large ? 5000 : 3000); n++) begin
+    int unsigned w = $urandom_range(Waves - 1, 0);
+    line_addr_t l = pool[$urandom_range(pool.size()-1, 0)];
+    int unsigned kind = $urandom_range(99, 0);
+    bit wide = $urandom_range(3, 0) == 0;
+    if (n % 1000 == 0) begin
+      int unsigned phase = (n / 1000) % 3;
+      u_coal.set_backpressure(phase == 0 ? 0 : 150, phase == 1 ? 300 : 50, phase == 2 ? 300 : 0,
+                              phase == 1 ? 300 : 100);
+    end
+    while (u_coal.queued() > 3) @(posedge clk);
+    if (kind < 30) begin
+      void'(send_atomic(w, l, atomic_mask(wide, sparse_lanes()), amo_e'($urandom_range(7, 0)),
+                        wide, 1'b0, $urandom_range(3, 0) == 0 ? SCOPE_WG : SCOPE_DEV,
+                        atomic_operands(wide)));
+    end else if (kind < 40) begin
+      void'(send_atomic(w, l, atomic_mask(wide, sparse_lanes()), amo_e'($urandom_range(7, 0)),
+                        wide, 1'b1, scope_e'($urandom_range(2, 0)), atomic_operands(wide)));
+    end else if (kind < 65) begin
+      void'(send_load(w, l, random_mask(), $urandom_range(19, 0) == 0 ? SCOPE_SYS : SCOPE_DEV));
+    end else if (kind < 82) begin
+      void'(send_store(w, l, random_mask()));
+    end else if (kind < 89) begin
+      void'(send_acquire(w, scope_e'($urandom_range(2, 0))));
+    end else if (kind < 96) begin
+      void'(send_release(w, scope_e'($urandom_range(2, 0))));
+    end else begin
+      wait_cycles($urandom_range(20, 1));
+    end
+  end
+  wait_quiet();
+  u_coal.set_backpressure(0, 0, 0, 0);
+  drain_all();
+endtask
+
 task automatic run_atomic_test(string name, output bit found);
   found = 1'b1;
   case (name)
+    "atomic_hot_counter": test_atomic_hot_counter(1'b0);
+    "atomic_hot_release": test_atomic_hot_counter(1'b1);
+    "atomic_load_pending": test_atomic_load_pending();
+    "atomic_dr1_fill": test_atomic_dr1();
+    "atomic_dr4_release": test_atomic_dr4();
+    "atomic_store_reduce": test_atomic_store_reduce();
+    "atomic_dr13_drain": test_atomic_dr13();
+    "atomic_return": test_atomic_return();
+    "atomic_illegal": test_atomic_illegal();
+    "atomic_random": test_atomic_random();
     default: found = 1'b0;
   endcase
 endtask
