@@ -476,6 +476,40 @@ task automatic test_evict_race();
 endtask
 
 // a pending release, then a system release and a device release of the same wave
+// A fill replaces line M while a load of M enters A in the fill's C cycle, so the tag read of
+// that load and the fill's tag write share a clock edge. Each round primes its own set with M as
+// the pseudo-LRU victim, misses on a new line there, and streams hits to another set with one load
+// of M at a swept offset, so one round lands the load on the fill's C cycle.
+task automatic test_evict_race_timed();
+  int unsigned hot_set = Sets - 1;
+  line_addr_t hot[2];
+  u_l2.set_fixed_latency(24);
+  for (int unsigned i = 0; i < 2; i++) begin
+    hot[i] = fresh_in_set(hot_set);
+    void'(send_load(0, hot[i]));
+  end
+  wait_quiet();
+  for (int unsigned round = 0; round < 28 && round < Sets - 1; round++) begin
+    line_addr_t m = fresh_in_set(round);
+    line_addr_t others[$];
+    void'(send_load(0, m));
+    wait_quiet();
+    for (int unsigned w = 1; w < Ways; w++) begin
+      others.push_back(fresh_in_set(round));
+      void'(send_load(0, others[w-1]));
+      wait_quiet();
+    end
+    foreach (others[i]) void'(send_load(0, others[i]));
+    wait_quiet();
+    void'(send_load(1, fresh_in_set(round)));
+    for (int unsigned k = 0; k < 44; k++) begin
+      if (k == 14 + round) void'(send_load(2, m));
+      else void'(send_load(3, hot[k%2]));
+    end
+    wait_quiet();
+  end
+endtask
+
 task automatic test_sys_release_order();
   for (int unsigned variant = 0; variant < 2; variant++) begin
     int unsigned w = variant;
@@ -619,6 +653,7 @@ initial begin
     "dr10_illegal": test_dr10();
     "leader_wave": test_leader_wave();
     "evict_race": test_evict_race();
+    "evict_race_timed": test_evict_race_timed();
     "sys_release_order": test_sys_release_order();
     "overcredit": test_overcredit();
     "stream_miss": test_stream_miss();
