@@ -1,0 +1,412 @@
+Alluvium-L1 interface specification
+===================================
+
+Alluvium-L1 is the vector L1 data cache of one GPU compute unit. It takes one coalesced
+line-granular request per cycle from the address coalescer, returns load data in order per wave,
+signals acquire and release completion on two lanes, and talks to the L2 slices over a credit-based
+link. The cache is write-through and no-write-allocate and is never snooped. Coherence rests on the
+scoped memory model described below.
+
+This document specifies everything that can be seen at the ports and registers. The register map
+is in the register reference.
+
+Builds and parameters
+---------------------
+
+The block is built in two configurations. The parameter package of each build sets the defaults of
+``al1_top``. Epoch width, ways, MSHRs and wave slots can be overridden for tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Large
+     - Small
+     - Swept range
+   * - ``CacheBytes``
+     - 65536
+     - 16384
+     -
+   * - ``Ways``
+     - 8
+     - 4
+     - 2 to 16
+   * - Sets
+     - 64
+     - 32
+     -
+   * - ``Banks`` (32-byte slices)
+     - 4, one line per cycle
+     - 2, a line takes two cycles
+     -
+   * - ``Mshrs``
+     - 64
+     - 16
+     - 4 to 64
+   * - ``Waves``
+     - 32
+     - 8
+     - 2 to 64
+   * - ``EpochW``
+     - 12
+     - 6
+     - 4 to 16
+   * - ``CmbEntries``
+     - 16
+     - 4
+     -
+   * - ``WcEntries``
+     - 8
+     - 4
+     -
+   * - ``LinkBytes``
+     - 64
+     - 32
+     -
+   * - LinkBeats (beats per line)
+     - 2
+     - 4
+     -
+   * - ``RspLines`` (response buffer)
+     - 6
+     - 4
+     -
+   * - ``WriteTags``
+     - 64
+     - 32
+     -
+   * - ``ReqCredits`` and ``WdCredits``
+     - 8 and 8
+     - 8 and 8
+     -
+
+Lines are 128 bytes. A line address is the 48-bit physical address without its low seven bits.
+
+Clock and reset
+---------------
+
+One clock, ``clk_i``, serves the cache and the link. ``rst_ni`` is an active-low asynchronous reset
+of the whole block, and the L2 partner must be reset together with it. While ``rst_ni`` is low no
+port accepts a transfer: ``req_ready_o`` is low, no valid output is asserted and no credit is
+returned.
+
+A reset discards every operation in flight. Afterwards the cache is empty, the epoch counter and
+every wave's acquire epoch are zero, no release is pending, the L1 holds ``ReqCredits`` request
+credits and ``WdCredits`` write-data credits, and the L2 holds ``RspLines * LinkBeats`` response
+credits. The contents of every RAM are don't-care after reset. The first cycle after reset can
+accept a request.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``req_valid_i``, ``req_ready_o``
+     - in, out
+     - logic
+     - front-side handshake
+   * - ``req_i``
+     - in
+     - ``req_t``
+     - request (line, mask, data, wave, op, scope, amo, amo_wide, amo_return)
+   * - ``rsp_valid_o``, ``rsp_ready_i``
+     - out, in
+     - logic
+     - response handshake
+   * - ``rsp_o``
+     - out
+     - ``rsp_t``
+     - wave, data (128 bytes), lanes (32 bits), error
+   * - ``acq_cpl_valid_o``, ``acq_cpl_ready_i``, ``acq_cpl_o``
+     - out, in, out
+     - ``cpl_t``
+     - acquire completion lane (wave, error)
+   * - ``rel_cpl_valid_o``, ``rel_cpl_ready_i``, ``rel_cpl_o``
+     - out, in, out
+     - ``cpl_t``
+     - release completion lane (wave, error)
+   * - ``link_req_valid_o``, ``link_req_o``, ``link_req_credit_i``
+     - out, out, in
+     - ``link_req_t``
+     - link request channel
+   * - ``link_wd_valid_o``, ``link_wd_data_o``, ``link_wd_mask_o``, ``link_wd_last_o``,
+       ``link_wd_credit_i``
+     - out, out, out, out, in
+     - LinkBytes wide
+     - link write-data channel
+   * - ``link_rsp_valid_i``, ``link_rsp_i``, ``link_rsp_data_i``, ``link_rsp_credit_o``
+     - in, in, in, out
+     - ``link_rsp_t``
+     - link response channel
+   * - ``apb_psel_i``, ``apb_penable_i``, ``apb_pwrite_i``, ``apb_paddr_i`` (12 bits),
+       ``apb_pwdata_i``, ``apb_prdata_o``, ``apb_pready_o``, ``apb_pslverr_o``
+     - APB
+     - 32-bit data
+     - register port
+   * - ``irq_o``
+     - out
+     - logic
+     - interrupt, level
+
+Every valid/ready pair transfers in a cycle in which both are high. A valid output holds its value
+until it is accepted.
+
+Front side
+----------
+
+A request names one line. Its fields are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``line``
+     - 41
+     - line address
+   * - ``mask``
+     - 128
+     - byte enables; byte *b* of the line is ``data[8b+7:8b]``
+   * - ``data``
+     - 1024
+     - store data or atomic operands
+   * - ``wave``
+     - 6
+     - wave slot, below ``Waves``
+   * - ``op``
+     - 3
+     - ``OP_LOAD``, ``OP_STORE``, ``OP_ATOMIC``, ``OP_ACQUIRE``, ``OP_RELEASE``
+   * - ``scope``
+     - 2
+     - ``SCOPE_WG``, ``SCOPE_DEV``, ``SCOPE_SYS``
+   * - ``amo``
+     - 4
+     - atomic opcode: add, smin, smax, umin, umax, and, or, xor
+   * - ``amo_wide``
+     - 1
+     - 64-bit atomic
+   * - ``amo_return``
+     - 1
+     - returning atomic
+
+The block accepts at most one request per cycle. ``req_ready_o`` is computed at the first pipeline
+stage from the needs of the request that is offered, so it may depend on ``req_valid_i`` and
+``req_i``. A valid request is always accepted eventually.
+
+Lane *k* of a request is the 32-bit word *k* of the line. A lane is requested when any of its four
+byte-enable bits is set.
+
+Operations
+----------
+
+Load
+   Reads the requested bytes. The response carries every requested lane. Loads of one wave return
+   in request order, and loads of different waves return in any order.
+
+Store
+   Writes the enabled bytes. A store has no response. A release of the same wave is its fence.
+
+Acquire
+   Makes data that other agents released visible to the wave. Workgroup, device and system scope
+   behave alike at the L1, and a system-scope acquire also sends a system-acquire message to the
+   L2. The completion does not wait for that message. An acquire completes on the acquire lane at
+   most four cycles after its front-side handshake when the lane is ready.
+
+Release
+   Completes on the release lane once every store of the wave that was accepted before the
+   release has been acknowledged by the L2. Workgroup, device and system scope behave alike at the
+   L1, except that a system-scope release then sends a system-release message and completes on its
+   acknowledgement. Releases of one wave complete in request order. A wave may have four releases
+   outstanding, and a fifth is held at the front side until the first completes.
+
+Atomic
+   The atomic unit is not built in this version. Every atomic request is treated as an illegal
+   request with cause ``ERR_UNSUPPORTED``.
+
+Workgroup scope is treated as device scope for acquires and releases because synchronization
+inside a workgroup can pass through another wave. A leader wave that performs a device acquire and
+then a workgroup barrier must make the data visible to the waves behind the barrier, and every
+release must wait for the writes of its own wave whatever its scope.
+
+Memory model
+------------
+
+Every wave slot holds the epoch of its last acquire. Each cached line holds the epoch at which its
+miss was issued. A load hits only if the line's epoch is not older than the wave's acquire epoch.
+The following rules hold at the ports and are what the reference model checks.
+
+* A load word returns a value that is not older than the value the L2 held when the wave's last
+  acquire completed (or at reset), and not newer than the newest value that exists when the
+  response is sent.
+* Stores accepted by the L1 are visible to every wave of the L1 that issues a load after them. A
+  wave always sees its own earlier stores.
+* A system-scope load always reads the L2.
+* No release completes before every store of its wave that was accepted before the release has
+  been performed by the L2.
+* Every store is performed by the L2 exactly once.
+
+Requests that meet
+------------------
+
+Requests to one line are ordered by the order in which the front side accepts them, and by the
+order in which the L2 performs the L1's link messages. The cases below give the outcome.
+
+.. list-table::
+   :header-rows: 1
+
+   * - First, then second (same line)
+     - Outcome
+   * - store, then load from any wave
+     - The load returns the store's bytes.
+   * - load, then store
+     - The load returns the value from before the store.
+   * - store, then store
+     - The L2 ends with the second store's bytes where both wrote. Stores accepted close together
+       are merged into one write message while the write-combining entry is open.
+   * - acquire, then load of the same wave
+     - The load is checked against the new acquire epoch. A line fetched before the acquire misses
+       when the acquire advanced the epoch.
+   * - load miss in flight, then store
+     - The store is applied to the L2 after the read. The first load returns the older value and the
+       fetched line is not installed, so later loads see the store.
+   * - load miss in flight, then acquire and load
+     - The second load does not merge into the older miss when that miss was issued in an older
+       epoch than the wave's new acquire epoch. It issues its own read.
+   * - store, then release of the same wave
+     - The release completes after the L2 acknowledged the store.
+   * - two releases of one wave
+     - Each gets its own completion, in request order.
+
+Requests of different waves to different lines are independent, except that they share the
+pipeline, the MSHRs and the link queues. The order in which different waves' responses and
+completions leave is free.
+
+Response port
+-------------
+
+A response carries the wave, the line's data, the lane mask of the request and an error flag. Word
+*k* of the data is the line's word *k* when lane *k* is set and zero otherwise. An error response
+carries zero data.
+
+Completion lanes
+----------------
+
+The acquire lane and the release lane are independent, so a burst of release completions never
+delays an acquire. Each completion carries the wave and an error flag. Release completions of
+different waves that are ready together are sent round-robin.
+
+L2 link
+-------
+
+The link has a request channel, a write-data channel and a response channel. Each is
+credit-based, and the link shares the cache's clock.
+
+Request channel
+~~~~~~~~~~~~~~~
+
+The L1 sends a request only while it holds a request credit and spends one per request. The L2
+returns one credit in every cycle in which ``link_req_credit_i`` is high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Tag pool
+     - Write data
+     - Response
+   * - ``LINK_READ``
+     - read (MSHR index)
+     - none
+     - data, one line
+   * - ``LINK_WRITE``
+     - write
+     - one line
+     - acknowledgement
+   * - ``LINK_REDUCE``
+     - write
+     - one line of operands
+     - acknowledgement
+   * - ``LINK_ATOMIC``
+     - write
+     - one line of operands
+     - data, one line of old values
+   * - ``LINK_SYS_ACQ``
+     - write
+     - none
+     - acknowledgement
+   * - ``LINK_SYS_REL``
+     - write
+     - none
+     - acknowledgement
+
+A read uses the tag ``{0, MSHR index}``. Every other kind uses a tag ``{1, index}`` from a pool of
+``WriteTags`` tags. A tag is not reused before its response has completed.
+
+Write-data channel
+~~~~~~~~~~~~~~~~~~
+
+Each write-type request is followed on the write-data channel by exactly LinkBeats beats, in
+request order. Beat *k* carries line bytes ``k*LinkBytes`` to ``(k+1)*LinkBytes - 1`` with their
+byte enables, and ``link_wd_last_o`` marks the last beat. A beat may have no enabled byte. Each
+beat spends a write-data credit, and the L2 returns one in every cycle in which
+``link_wd_credit_i`` is high.
+
+Response channel
+~~~~~~~~~~~~~~~~
+
+The L2 sends a beat only while it holds a response credit, and every beat spends one. A data
+response is LinkBeats beats with ``beat`` counting from zero, and no beat of another response comes
+between them, although cycles without a beat may. An acknowledgement is one beat with ``beat`` zero.
+Responses for different tags come in any order.
+
+The L1 raises ``link_rsp_credit_o`` for one cycle per credit it returns. It returns the credit of
+a data beat when the beat's buffer space is free again, and the credit of an acknowledgement at
+once. A beat with an unknown tag is dropped and its credit is returned. A beat that arrives when the
+L2 holds no credit returns no credit, so one fault does not inflate the L2's credit count for good.
+Its data are dropped and its line completes with the error flag to every waiting load. An
+acknowledgement that arrives beyond the credits is taken as an acknowledgement with the error
+flag, so its wave's release completes with the error flag instead of waiting forever.
+
+Duties of the L2
+~~~~~~~~~~~~~~~~
+
+The L2 must perform requests to one line in the order it receives them, and it must acknowledge a
+write, reduction or atomic only after it has been applied. It performs a system acquire before any
+later request from the same L1. The testbench's L2 model implements these duties.
+
+Errors
+------
+
+An illegal request has no memory effect. A request is illegal when its operation is unknown
+(``ERR_BAD_OP``), its scope is 3 (``ERR_BAD_SCOPE``), its wave slot is at or above ``Waves``
+(``ERR_BAD_WAVE``), or it is an atomic (``ERR_UNSUPPORTED`` in this version). An illegal load
+returns in order with the error flag, zero data and its lanes. An illegal acquire or release
+completes on its lane with the error flag and changes nothing. Any other illegal request sets the
+sticky error status with its cause and line, and raises ``irq_o`` when the interrupt is enabled.
+
+A data response with the error flag returns the error flag to every load waiting for the line and
+installs nothing. An acknowledgement with the error flag means the write was not performed. The
+L1 invalidates the line and the wave's next release completes with the error flag. A beat with an
+unknown tag or beyond the granted credits sets the sticky error status, and a line that lost a beat
+completes with the error flag to every waiting load.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Target
+   * - Streaming misses, L2 latency fixed at 120 cycles (large) or 60 cycles (small)
+     - at least 80% of response-link bandwidth
+   * - Hitting load stream over 20,000 requests
+     - 0.95 line accesses per cycle (large), 0.47 (small)
+   * - Acquire latency
+     - at most 4 cycles at every size
