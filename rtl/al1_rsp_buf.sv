@@ -63,66 +63,66 @@ module al1_rsp_buf
   } line_state_e;
 
   // credits held by the L2
-  logic        [         CreditW-1:0] l2_credits_q;
-  logic        [         CreditW-1:0] l2_credits_d;
-  logic                               over_credit;
+  logic        [         CreditW-1:0]                              l2_credits_q;
+  logic        [         CreditW-1:0]                              l2_credits_d;
+  logic                                                            over_credit;
 
   // registered beat
-  logic                               in_valid_q;
-  logic                               in_over_q;
-  link_rsp_t                          in_q;
-  logic        [        LinkBits-1:0] in_data_q;
+  logic                                                            in_valid_q;
+  logic                                                            in_over_q;
+  link_rsp_t                                                       in_q;
+  logic        [        LinkBits-1:0]                              in_data_q;
 
   // line state
-  line_state_e                        state_q            [StateSpace];
-  logic        [          CountW-1:0] credited_q         [StateSpace];
-  logic        [        LinkBits-1:0] data_q             [  RspLines] [LinkBeats];
+  line_state_e                                                     state_q            [StateSpace];
+  logic        [          CountW-1:0]                              credited_q         [StateSpace];
+  logic        [        RspLines-1:0][LinkBeats-1:0][LinkBits-1:0] data_q;
 
   // assembly of the response in progress
-  logic                               asm_active_q;
-  link_tag_t                          asm_tag_q;
-  rsp_idx_t                           asm_line_q;
-  logic        [       LinkBeatW-1:0] asm_next_q;
-  logic                               asm_error_q;
+  logic                                                            asm_active_q;
+  link_tag_t                                                       asm_tag_q;
+  rsp_idx_t                                                        asm_line_q;
+  logic        [       LinkBeatW-1:0]                              asm_next_q;
+  logic                                                            asm_error_q;
 
   // credit return
-  logic        [         CreditW-1:0] pending_q;
-  logic        [         CreditW-1:0] pending_d;
+  logic        [         CreditW-1:0]                              pending_q;
+  logic        [         CreditW-1:0]                              pending_d;
 
   // beat decode
-  logic                               tag_write;
-  logic        [        LinkIdxW-1:0] tag_index;
-  logic        [        TagSpace-1:0] read_known_all;
-  logic        [       WriteTags-1:0] write_ack_tags;
-  logic        [       WriteTags-1:0] write_data_tags;
-  logic        [        TagSpace-1:0] ack_known_all;
-  logic        [        TagSpace-1:0] data_known_all;
-  logic                               is_data;
-  logic                               is_last;
-  logic                               credited;
-  logic                               tag_known;
-  logic                               start;
-  logic                               start_no_line;
-  logic                               cont;
-  logic                               ack_ok;
-  logic                               accept;
-  logic                               complete;
-  logic                               drop;
-  logic                               real_free;
-  rsp_idx_t                           real_free_line;
-  rsp_idx_t                           beat_line;
-  logic                               beat_error;
-  logic                               write_beat;
-  logic        [          CountW-1:0] free_credits;
-  err_event_t                         err_d;
+  logic                                                            tag_write;
+  logic        [        LinkIdxW-1:0]                              tag_index;
+  logic        [        TagSpace-1:0]                              read_known_all;
+  logic        [       WriteTags-1:0]                              write_ack_tags;
+  logic        [       WriteTags-1:0]                              write_data_tags;
+  logic        [        TagSpace-1:0]                              ack_known_all;
+  logic        [        TagSpace-1:0]                              data_known_all;
+  logic                                                            is_data;
+  logic                                                            is_last;
+  logic                                                            credited;
+  logic                                                            tag_known;
+  logic                                                            start;
+  logic                                                            start_no_line;
+  logic                                                            cont;
+  logic                                                            ack_ok;
+  logic                                                            accept;
+  logic                                                            complete;
+  logic                                                            drop;
+  logic                                                            real_free;
+  rsp_idx_t                                                        real_free_line;
+  rsp_idx_t                                                        beat_line;
+  logic                                                            beat_error;
+  logic                                                            write_beat;
+  logic        [          CountW-1:0]                              free_credits;
+  err_event_t                                                      err_d;
 
   // ready lines
-  logic                               ready_push;
-  fill_t                              ready_entry;
-  logic                               ready_full;
-  logic                               ready_empty;
-  logic                               fill_take;
-  logic        [$clog2(States+1)-1:0] ready_count_unused;
+  logic                                                            ready_push;
+  fill_t                                                           ready_entry;
+  logic                                                            ready_full;
+  logic                                                            ready_empty;
+  logic                                                            fill_take;
+  logic        [$clog2(States+1)-1:0]                              ready_count_unused;
 
   // over-credit check at the port
   assign over_credit = link_rsp_valid_i && l2_credits_q == '0;

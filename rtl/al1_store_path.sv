@@ -95,7 +95,7 @@ module al1_store_path
   wc_state_e                  state_d       [WcEntries];
   line_addr_t                 line_q        [WcEntries];
   byte_mask_t                 bytes_q       [WcEntries];
-  line_data_t                 data_q        [WcEntries];
+  line_data_t [WcEntries-1:0] data_q;
   logic       [    Waves-1:0] waves_q       [WcEntries];
   logic       [    Waves-1:0] phases_q      [WcEntries];
   logic       [     AgeW-1:0] age_q         [WcEntries];
