@@ -15,13 +15,19 @@ module al1_ram_1r1w #(
 
   localparam int unsigned AddrW = $clog2(Depth);
   localparam int unsigned FlopMaxBits = 4096;
+  localparam int unsigned MacroMinRows = 32;
+  localparam int unsigned MacroMinBits = 1024;
+
+  // tag arrays are below the flow's memory limit but map far smaller onto a register-file macro
+  localparam bit UseFlops = Depth * Width <= FlopMaxBits &&
+      (Depth < MacroMinRows || Depth * Width <= MacroMinBits);
   localparam int unsigned MacroWidth = 64;
 
   logic collide;
 
   assign collide = re_i && we_i && (raddr_i == waddr_i);
 
-  if (Depth * Width <= FlopMaxBits) begin : g_flops
+  if (UseFlops) begin : g_flops
     logic [Width-1:0] mem_q[Depth];
     logic [Width-1:0] rdata_q;
 
