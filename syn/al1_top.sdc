@@ -1,0 +1,18 @@
+current_design al1_top
+
+set clk_period 2222
+set io_max_delay 444
+set io_min_delay 44
+
+create_clock -name clk_i -period $clk_period [get_ports clk_i]
+
+# ports
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -max $io_max_delay -clock clk_i $data_inputs
+set_input_delay -min $io_min_delay -clock clk_i $data_inputs
+set_output_delay -max $io_max_delay -clock clk_i [all_outputs]
+set_output_delay -min $io_min_delay -clock clk_i [all_outputs]
+
+# The reset net is unbuffered before placement, so its paths are not timed here. Only the
+# data pins are checked at this stage.
+set_false_path -from [get_ports rst_ni]

@@ -1,0 +1,28 @@
+AL1_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = al1_top
+export DESIGN_NICKNAME = al1_large
+
+# sources
+export SYNTH_HDL_FRONTEND = slang
+export VERILOG_FILES = $(addprefix $(AL1_ROOT)/,$(filter %.sv,$(shell sed 's://.*::' $(AL1_ROOT)/rtl/al1_large.f)))
+export VERILOG_INCLUDE_DIRS = $(AL1_ROOT)/rtl
+export SDC_FILE = $(AL1_ROOT)/syn/al1_top.sdc
+
+# synthesis
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# macros instantiated by the RAM wrappers at the large build
+AL1_MACROS = fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach macro,$(AL1_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(AL1_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
