@@ -6,6 +6,7 @@ import signal
 import subprocess
 import sys
 import tempfile
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -19,6 +20,8 @@ HEADER = (
 )
 TIME_LIMIT = int(os.environ.get("MUTANT_TIMEOUT", "3600"))
 TEST_LIMIT = int(os.environ.get("TEST_TIMEOUT", "600"))
+PARALLEL = max(1, int(os.environ.get("MUTANT_JOBS", "4")))
+BUILD_JOBS = max(1, (os.cpu_count() or 2) // PARALLEL)
 
 UNITS = {
     "al1_tag_pipe": "tag_pipe",
@@ -85,8 +88,14 @@ def unit_files():
 def candidate_lines(path):
     """Yield (line number, text, is_control) for lines that an operator can change."""
     in_always = False
+    assert_depth = 0
     for number, text in enumerate(path.read_text().splitlines(), 1):
         code = code_of(text)
+        # an assertion macro may span lines; none of its lines is a design fault
+        if assert_depth > 0 or "`AL1_ASSERT" in code:
+            assert_depth += code.count("(") - code.count(")")
+            assert_depth = max(assert_depth, 0)
+            continue
         if re.search(r"\balways_(ff|comb)\b", code):
             in_always, opened, depth = True, False, 0
         if in_always:
@@ -221,7 +230,8 @@ def run_row(row):
             selection = [f"UNIT_TESTS={name}", "TESTS_LARGE=", "TESTS_SMALL="]
         else:
             selection = ["UNIT_TESTS=", f"BUILDS={kind}", f"TESTS_{kind.upper()}={name}"]
-        command = ["make", "--no-print-directory", "test", f"TEST_TIMEOUT={TEST_LIMIT}"] + selection
+        command = ["make", "--no-print-directory", "test", f"TEST_TIMEOUT={TEST_LIMIT}",
+                   f"JOBS={BUILD_JOBS}"] + selection
         process = subprocess.Popen(command, cwd=copy, stdout=subprocess.PIPE,
                                    stderr=subprocess.STDOUT, text=True, start_new_session=True)
         try:
@@ -263,12 +273,12 @@ def run(ids):
         fail(f"no rows {', '.join(sorted(missing))}")
     WORK.mkdir(parents=True, exist_ok=True)
     outcomes = {}
+    with ThreadPoolExecutor(max_workers=PARALLEL) as pool:
+        results_list = list(pool.map(run_row, selected))
     with (WORK / "results.tsv").open("w") as results:
-        for row in selected:
-            outcome = run_row(row)
+        for row, outcome in zip(selected, results_list):
             outcomes[row["id"]] = outcome
             results.write(f"{row['id']}\t{outcome}\t{row['test']}\n")
-            results.flush()
             print(f"{row['id']}  {row['file']}:{row['line']}  {row['test']}  {outcome}")
     tally = {}
     for outcome in outcomes.values():
