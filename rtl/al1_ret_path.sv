@@ -83,7 +83,6 @@ module al1_ret_path
   logic [RetEntries-1:0] entry_has_next_q;
   entry_t entry_next_q[RetEntries];
   slot_t entry_slot_q[RetEntries];
-  list_t entry_list_q[RetEntries];
   wave_t entry_wave_q[RetEntries];
   lane_mask_t entry_lanes_q[RetEntries];
 
@@ -112,9 +111,11 @@ module al1_ret_path
   slot_t app_slot_q;
   wave_t app_wave_q;
   lane_mask_t app_lanes_q;
+  logic [RetEntries-1:0] app_onehot_q;
   list_t app_list;
   entry_t app_tail;
   logic app_first;
+  logic app_links;
 
   // merge at C
   logic merge;
@@ -126,13 +127,13 @@ module al1_ret_path
   slot_t write_slot;
 
   // choose
-  logic [RetEntries-1:0] head_ready;
-  logic [Lists-1:0] list_req;
-  logic [Lists-1:0] list_req_upper;
-  list_t rr_q;
-  list_t first_upper;
-  list_t first_any;
-  list_t chosen_list;
+  logic [RetEntries-1:0] choice;
+  logic [RetEntries-1:0] choice_upper;
+  logic [RetEntries-1:0] rr_upper_q;
+  logic choose;
+  entry_t first_upper;
+  entry_t first_any;
+  entry_t chosen_entry;
   logic [RetEntries-1:0] chosen_onehot;
   logic [ViewW-1:0] entry_view[RetEntries];
   logic [ViewW-1:0] chosen_view;
@@ -142,6 +143,21 @@ module al1_ret_path
   wave_t chosen_wave;
   lane_mask_t chosen_lanes;
   logic chosen_error;
+  logic chosen_links;
+
+  // issue: the chosen head, popped and read when the read stage can take it
+  logic i_valid_q;
+  entry_t i_entry_q;
+  slot_t i_slot_q;
+  entry_t i_next_q;
+  logic i_has_next_q;
+  list_t i_list_q;
+  wave_t i_wave_q;
+  lane_mask_t i_lanes_q;
+  logic i_error_q;
+  logic [RetEntries-1:0] i_onehot_q;
+  logic [RetEntries-1:0] i_next_onehot_q;
+  logic i_load;
   logic fire;
   logic [RetSlots-1:0] slot_dec;
   logic [RetSlots-1:0] slot_last;
@@ -156,6 +172,13 @@ module al1_ret_path
   logic p_free;
   logic p_valid_q;
   rsp_t p_rsp_q;
+
+  function automatic logic [RetEntries-1:0] entry_onehot(entry_t entry);
+    logic [RetEntries-1:0] onehot;
+    onehot = '0;
+    onehot[entry] = 1'b1;
+    return onehot;
+  endfunction
 
   // allocation candidates
   always_comb begin
@@ -200,18 +223,19 @@ module al1_ret_path
 
   always_ff @(posedge clk_i) begin
     if (a_take_i) begin
-      app_entry_q <= entry_cand_q;
-      app_slot_q  <= slot_cand_q;
-      app_wave_q  <= a_wave_i;
-      app_lanes_q <= a_lanes_i;
+      app_entry_q  <= entry_cand_q;
+      app_slot_q   <= slot_cand_q;
+      app_wave_q   <= a_wave_i;
+      app_lanes_q  <= a_lanes_i;
+      app_onehot_q <= entry_cand_onehot;
     end
   end
 
-  // append to the wave list; a list whose last entry leaves in this cycle counts as empty
+  // append to the wave list; a list whose last entry is popped in this cycle counts as empty
   assign app_list = list_of(app_wave_q);
   assign app_tail = list_tail_q[app_list];
-  assign app_first = !list_busy_q[app_list] ||
-                     (fire && chosen_list == app_list && !chosen_has_next);
+  assign app_first = !list_busy_q[app_list] || (fire && i_list_q == app_list && !i_has_next_q);
+  assign app_links = app_valid_q && !app_first;
 
   // merge of a secondary miss
   assign merge = c_valid_i && c_op_i.src == SRC_FRONT && c_op_i.op == OP_LOAD && c_merge_i;
@@ -223,27 +247,18 @@ module al1_ret_path
   assign merge_error = e_slot_valid_i && write_slot == merge_slot ? e_slot_error_i :
                        slot_error_q[merge_slot];
 
-  // round-robin choice among lists whose head is ready
-  assign head_ready = entry_head_q & entry_ready_q;
+  // Round-robin choice over the ready list heads, one cycle ahead of the pop. The successor of
+  // the head being issued counts as a head, so one wave can return on every cycle.
+  assign choice = (entry_head_q | i_next_onehot_q) & entry_ready_q & ~i_onehot_q;
+  assign choice_upper = choice & rr_upper_q;
+  assign choose = |choice;
 
-  for (genvar l = 0; l < Lists; l++) begin : g_list_req
-    logic [RetEntries-1:0] member;
+  assign first_upper = entry_t'(first_one(TreeSize'(choice_upper)));
+  assign first_any = entry_t'(first_one(TreeSize'(choice)));
+  assign chosen_entry = |choice_upper ? first_upper : first_any;
+  assign chosen_onehot = entry_onehot(chosen_entry);
 
-    for (genvar e = 0; e < RetEntries; e++) begin : g_member
-      assign member[e] = entry_list_q[e] == list_t'(l);
-    end
-
-    assign list_req[l] = |(head_ready & member);
-    assign list_req_upper[l] = list_req[l] && list_t'(l) >= rr_q;
-  end
-
-  assign first_upper = list_t'(first_one(TreeSize'(list_req_upper)));
-  assign first_any   = list_t'(first_one(TreeSize'(list_req)));
-  assign chosen_list = |list_req_upper ? first_upper : first_any;
-
-  // one-hot select of the chosen head
   for (genvar e = 0; e < RetEntries; e++) begin : g_entry_view
-    assign chosen_onehot[e] = head_ready[e] && entry_list_q[e] == chosen_list;
     assign entry_view[e] = {
       entry_slot_q[e],
       entry_next_q[e],
@@ -267,14 +282,69 @@ module al1_ret_path
   assign {chosen_slot, chosen_next, chosen_has_next, chosen_wave, chosen_lanes, chosen_error} =
       chosen_view;
 
-  assign p_free = !p_valid_q || rsp_ready_i;
-  assign fire = |list_req && (!r_valid_q || p_free);
+  // an append in this cycle links a new entry behind the chosen one
+  assign chosen_links = app_links && app_tail == chosen_entry;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rr_q <= '0;
+      rr_upper_q <= '1;
+    end else if (i_load) begin
+      for (int unsigned e = 0; e < RetEntries; e++) begin
+        rr_upper_q[e] <= entry_t'(e) > chosen_entry;
+      end
+    end
+  end
+
+  // issue stage
+  assign p_free = !p_valid_q || rsp_ready_i;
+  assign fire   = i_valid_q && (!r_valid_q || p_free);
+  assign i_load = choose && (!i_valid_q || fire);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      i_valid_q       <= 1'b0;
+      i_onehot_q      <= '0;
+      i_next_onehot_q <= '0;
+    end else if (i_load) begin
+      i_valid_q  <= 1'b1;
+      i_onehot_q <= chosen_onehot;
+      if (chosen_links) begin
+        i_next_onehot_q <= app_onehot_q;
+      end else if (chosen_has_next) begin
+        i_next_onehot_q <= entry_onehot(chosen_next);
+      end else begin
+        i_next_onehot_q <= '0;
+      end
     end else if (fire) begin
-      rr_q <= chosen_list == list_t'(Lists - 1) ? '0 : chosen_list + 1'b1;
+      i_valid_q       <= 1'b0;
+      i_onehot_q      <= '0;
+      i_next_onehot_q <= '0;
+    end else if (i_valid_q && app_links && app_tail == i_entry_q) begin
+      i_next_onehot_q <= app_onehot_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      i_has_next_q <= 1'b0;
+    end else if (i_load) begin
+      i_has_next_q <= chosen_has_next || chosen_links;
+    end else if (i_valid_q && !fire && app_links && app_tail == i_entry_q) begin
+      i_has_next_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (i_load) begin
+      i_entry_q <= chosen_entry;
+      i_slot_q  <= chosen_slot;
+      i_next_q  <= chosen_links ? app_entry_q : chosen_next;
+      i_list_q  <= list_of(chosen_wave);
+      i_wave_q  <= chosen_wave;
+      i_lanes_q <= chosen_lanes;
+      i_error_q <= chosen_error;
+    end else if (i_valid_q && app_links && app_tail == i_entry_q) begin
+      i_next_q <= app_entry_q;
     end
   end
 
@@ -283,7 +353,7 @@ module al1_ret_path
     slot_dec  = '0;
     slot_last = '0;
     for (int unsigned s = 0; s < RetSlots; s++) begin
-      slot_dec[s]  = fire && chosen_slot == slot_t'(s);
+      slot_dec[s]  = fire && i_slot_q == slot_t'(s);
       slot_last[s] = slot_dec[s] && slot_refs_q[s] == refs_t'(1);
     end
   end
@@ -311,21 +381,21 @@ module al1_ret_path
           entry_ready_q[e] <= merge_ready;
         end
 
-        if (app_valid_q && app_entry_q == entry_t'(e)) begin
+        if (app_valid_q && app_onehot_q[e]) begin
           entry_live_q[e]     <= 1'b1;
           entry_head_q[e]     <= app_first;
           entry_ready_q[e]    <= 1'b0;
           entry_has_next_q[e] <= 1'b0;
         end
-        if (app_valid_q && !app_first && app_tail == entry_t'(e)) begin
+        if (app_links && app_tail == entry_t'(e)) begin
           entry_has_next_q[e] <= 1'b1;
         end
 
         // pop
-        if (fire && chosen_has_next && chosen_next == entry_t'(e)) begin
+        if (fire && i_next_onehot_q[e]) begin
           entry_head_q[e] <= 1'b1;
         end
-        if (chosen_onehot[e] && fire) begin
+        if (fire && i_onehot_q[e]) begin
           entry_free_q[e]     <= 1'b1;
           entry_live_q[e]     <= 1'b0;
           entry_head_q[e]     <= 1'b0;
@@ -345,13 +415,12 @@ module al1_ret_path
         entry_slot_q[e]  <= merge_slot;
         entry_error_q[e] <= merge_error;
       end
-      if (app_valid_q && app_entry_q == entry_t'(e)) begin
+      if (app_valid_q && app_onehot_q[e]) begin
         entry_slot_q[e]  <= app_slot_q;
-        entry_list_q[e]  <= app_list;
         entry_wave_q[e]  <= app_wave_q;
         entry_lanes_q[e] <= app_lanes_q;
       end
-      if (app_valid_q && !app_first && app_tail == entry_t'(e)) begin
+      if (app_links && app_tail == entry_t'(e)) begin
         entry_next_q[e] <= app_entry_q;
       end
     end
@@ -363,7 +432,7 @@ module al1_ret_path
       list_busy_q <= '0;
     end else begin
       for (int unsigned l = 0; l < Lists; l++) begin
-        if (fire && chosen_list == list_t'(l) && !chosen_has_next) begin
+        if (fire && i_list_q == list_t'(l) && !i_has_next_q) begin
           list_busy_q[l] <= 1'b0;
         end
         if (app_valid_q && app_list == list_t'(l)) begin
@@ -423,14 +492,14 @@ module al1_ret_path
     end
   end
 
-  // return data slots
+  // return data slots, read from the registered issue slot
   al1_ram_1r1w #(
       .Depth(RetSlots),
       .Width(LineBits)
   ) u_slots (
       .clk_i,
       .re_i   (fire),
-      .raddr_i(chosen_slot),
+      .raddr_i(i_slot_q),
       .rdata_o(slot_rdata),
       .we_i   (e_slot_valid_i),
       .waddr_i(write_slot),
@@ -448,9 +517,9 @@ module al1_ret_path
 
   always_ff @(posedge clk_i) begin
     if (fire) begin
-      r_wave_q  <= chosen_wave;
-      r_lanes_q <= chosen_lanes;
-      r_error_q <= chosen_error;
+      r_wave_q  <= i_wave_q;
+      r_lanes_q <= i_lanes_q;
+      r_error_q <= i_error_q;
     end
   end
 
@@ -530,21 +599,44 @@ module al1_ret_path
   `AL1_ASSERT_NEVER(SlotWriteBeforeAppend,
                     e_slot_valid_i && app_valid_q && app_slot_q == write_slot)
 
+  // choice and issue
+  `AL1_ASSERT(ChosenIsCandidate, choose |-> choice[chosen_entry])
+  `AL1_ASSERT(ChosenUpperFirst, |choice_upper |-> rr_upper_q[chosen_entry])
+  `AL1_ASSERT(IssueIsHead, i_valid_q |-> entry_live_q[i_entry_q] && entry_head_q[i_entry_q])
+  `AL1_ASSERT(IssueIsReady, i_valid_q |-> entry_ready_q[i_entry_q])
+  `AL1_ASSERT(IssueOnehot, i_valid_q |-> i_onehot_q == entry_onehot(i_entry_q))
+  `AL1_ASSERT(IssueIdle, !i_valid_q |-> i_onehot_q == '0 && i_next_onehot_q == '0)
+  `AL1_ASSERT(IssueSlot, i_valid_q |-> i_slot_q == entry_slot_q[i_entry_q])
+  `AL1_ASSERT(IssueWave, i_valid_q |-> i_wave_q == entry_wave_q[i_entry_q])
+  `AL1_ASSERT(IssueList, i_valid_q |-> i_list_q == list_of(i_wave_q))
+  `AL1_ASSERT(IssueHasNext, i_valid_q |-> i_has_next_q == entry_has_next_q[i_entry_q])
+  `AL1_ASSERT(IssueNext, i_valid_q && i_has_next_q |-> i_next_q == entry_next_q[i_entry_q])
+  `AL1_ASSERT(IssueNextOnehot, i_valid_q && i_has_next_q |-> $onehot(i_next_onehot_q))
+  `AL1_ASSERT(IssueNextPoints, i_valid_q && i_has_next_q |-> i_next_onehot_q[i_next_q])
+  `AL1_ASSERT(IssueNoNext, i_valid_q && !i_has_next_q |-> i_next_onehot_q == '0)
+  `AL1_ASSERT(IssueNextLive, i_valid_q && i_has_next_q |-> entry_live_q[i_next_q])
+  `AL1_ASSERT(IssueNextNotHead, i_valid_q && i_has_next_q |-> !entry_head_q[i_next_q])
+
   // output
-  `AL1_ASSERT(ChosenOneHead, |list_req |-> $onehot(chosen_onehot))
-  `AL1_ASSERT(PopHoldsReference, fire |-> slot_refs_q[chosen_slot] != '0)
-  `AL1_ASSERT(PopSlotReady, fire |-> slot_ready_q[chosen_slot])
-  `AL1_ASSERT_NEVER(PopAndMergeSameSlot, fire && merge && merge_slot == chosen_slot)
+  `AL1_ASSERT(PopHoldsReference, fire |-> slot_refs_q[i_slot_q] != '0)
+  `AL1_ASSERT(PopSlotReady, fire |-> slot_ready_q[i_slot_q])
+  `AL1_ASSERT(PopError, fire |-> i_error_q == slot_error_q[i_slot_q])
+  `AL1_ASSERT_NEVER(PopAndMergeSameSlot, fire && merge && merge_slot == i_slot_q)
   `AL1_ASSERT(RspHeld, rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_o))
   `AL1_ASSERT(RspErrorZero, rsp_valid_o && rsp_o.error |-> rsp_o.data == '0)
   `AL1_ASSERT(ReadStageHeld, r_valid_q && !p_free |-> !fire)
+  `AL1_ASSERT(IssueHeld, i_valid_q && !fire |=> i_valid_q && $stable(i_entry_q))
 
   // list structure
   `AL1_ASSERT(HeadsAreLive, (entry_head_q & ~entry_live_q) == '0)
+  `AL1_ASSERT(ReadyAreLive, (entry_ready_q & ~entry_live_q) == '0)
   `AL1_ASSERT(LiveNotFree, (entry_live_q & entry_free_q) == '0)
+  `AL1_ASSERT(OneHeadPerList, $countones(entry_head_q) == $countones(list_busy_q))
   `AL1_ASSERT(AppendToFreeEntry, app_valid_q |-> !entry_live_q[app_entry_q])
+  `AL1_ASSERT(AppendOnehot, app_valid_q |-> app_onehot_q == entry_onehot(app_entry_q))
   `AL1_ASSERT(TailIsLive, app_valid_q && list_busy_q[app_list] |-> entry_live_q[app_tail])
   `AL1_ASSERT(TailIsLast, app_valid_q && list_busy_q[app_list] |-> !entry_has_next_q[app_tail])
+  `AL1_ASSERT(TailWave, app_links |-> list_of(entry_wave_q[app_tail]) == app_list)
 
   `AL1_ASSERT_INIT(WavesInRange, Waves >= 2 && Waves <= MaxWaves)
   `AL1_ASSERT_INIT(EntriesInRange, RetEntries >= 2 && RetEntries <= (1 << RetIdxW))
