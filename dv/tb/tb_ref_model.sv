@@ -416,7 +416,7 @@ module tb_ref_model
             t_vis: cycle,
             t_l2: -1
         };
-        history[key(r.line, size * e + b)].push_back(v);
+        history[key(r.line, size*e+b)].push_back(v);
         n++;
       end
     end
@@ -516,9 +516,9 @@ module tb_ref_model
           end
         end
         // an atomic that leaves its word unchanged repeats the value already performed
-        if (match < 0 && fp > 0 && is_atomic(history[k][fp-1].kind) &&
-            history[k][fp-1].value == byte_of(data, b)) begin
-          continue;
+        if (match < 0 && fp > 0) begin
+          version_t last = history[k][fp-1];
+          if (is_atomic(last.kind) && last.value == byte_of(data, b)) continue;
         end
         if (match < 0) begin
           string versions = "";
@@ -526,7 +526,10 @@ module tb_ref_model
             versions = {
               versions,
               $sformatf(
-                  " %h(kind %0d seq %0d)", history[k][i].value, history[k][i].kind, history[k][i].seq
+                  " %h(kind %0d seq %0d)",
+                  history[k][i].value,
+                  history[k][i].kind,
+                  history[k][i].seq
               )
             };
           end
@@ -579,10 +582,8 @@ module tb_ref_model
         string allowed = "";
         for (int i = 0; i < history[k].size(); i++) begin
           version_t v = history[k][i];
-          if ((v.t_l2 >= 0 && v.t_l2 < t_a) ||
-              ((v.kind == VER_LOCAL || is_atomic(v.kind)) && v.seq < ld.seq)) begin
-            lower = i;
-          end
+          bit own_l1 = v.kind == VER_LOCAL || is_atomic(v.kind);
+          if ((v.t_l2 >= 0 && v.t_l2 < t_a) || (own_l1 && v.seq < ld.seq)) lower = i;
         end
         for (int i = lower; i < history[k].size(); i++) begin
           version_t v = history[k][i];

@@ -52,7 +52,7 @@ endfunction
 
 // a few lanes, often a single one
 function automatic lane_mask_t sparse_lanes();
-  lane_mask_t lanes = '0;
+  lane_mask_t  lanes = '0;
   int unsigned count = $urandom_range(3, 0) == 0 ? 1 : $urandom_range(6, 1);
   for (int unsigned i = 0; i < count; i++) lanes[$urandom_range(LineWords-1, 0)] = 1'b1;
   return lanes;
@@ -72,8 +72,9 @@ function automatic int unsigned lane_count(byte_mask_t mask);
   return $countones(lanes_of(mask));
 endfunction
 
-function automatic req_t atomic_req(int unsigned wave, line_addr_t line, byte_mask_t mask, amo_e amo,
-                                    bit wide, bit ret, scope_e scope, line_data_t operands);
+function automatic req_t atomic_req(int unsigned wave, line_addr_t line, byte_mask_t mask,
+                                    amo_e amo, bit wide, bit ret, scope_e scope,
+                                    line_data_t operands);
   req_t r;
   r = '0;
   r.op = OP_ATOMIC;
@@ -94,9 +95,8 @@ function automatic longint unsigned send_atomic(int unsigned wave, line_addr_t l
   return issue(atomic_req(wave, line, mask, amo, wide, ret, scope, operands));
 endfunction
 
-function automatic longint unsigned send_reduce(int unsigned wave, line_addr_t line,
-                                                byte_mask_t mask, amo_e amo = AMO_ADD,
-                                                bit wide = 0);
+function automatic longint unsigned send_reduce(
+    int unsigned wave, line_addr_t line, byte_mask_t mask, amo_e amo = AMO_ADD, bit wide = 0);
   return send_atomic(wave, line, mask, amo, wide, 1'b0, SCOPE_DEV, atomic_operands(wide));
 endfunction
 
@@ -162,14 +162,19 @@ task automatic check_atomic_counters();
   $display("CNT_LANES %0d, CNT_REDUCE %0d, REDUCE messages %0d, reduction lane operations %0d",
            lanes, reduces, u_ref.reduce_msgs, u_ref.reduce_lane_ops);
   if (reduces != u_ref.reduce_msgs) begin
-    u_ref.fail($sformatf("CNT_REDUCE reads %0d, the link carried %0d REDUCE messages", reduces,
-                         u_ref.reduce_msgs));
+    u_ref.fail(
+        $sformatf(
+        "CNT_REDUCE reads %0d, the link carried %0d REDUCE messages", reduces, u_ref.reduce_msgs));
   end
   // each message carries the lanes of its opening request, between 1 and LineWords of them
   if (lanes > u_ref.reduce_lane_ops ||
       longint'(lanes) < longint'(u_ref.reduce_lane_ops) - longint'(LineWords * reduces)) begin
-    u_ref.fail($sformatf("CNT_LANES reads %0d for %0d lane operations in %0d messages", lanes,
-                         u_ref.reduce_lane_ops, reduces));
+    u_ref.fail($sformatf(
+               "CNT_LANES reads %0d for %0d lane operations in %0d messages",
+               lanes,
+               u_ref.reduce_lane_ops,
+               reduces
+               ));
   end
 endtask
 
@@ -191,16 +196,18 @@ task automatic test_atomic_hot_counter(bit with_releases);
   for (int unsigned n = 0; n < requests; n++) begin
     byte_mask_t mask = lane_bytes(sparse_lanes());
     while (u_coal.queued() > 4) @(posedge clk);
-    void'(send_atomic($urandom_range(waves_used - 1, 0), l, mask, AMO_ADD, 1'b0, 1'b0, SCOPE_DEV,
-                      random_line()));
+    void'(send_atomic(
+        $urandom_range(waves_used - 1, 0), l, mask, AMO_ADD, 1'b0, 1'b0, SCOPE_DEV, random_line()
+    ));
     lane_ops += lane_count(mask);
     if (with_releases && $urandom_range(11, 0) == 0) begin
-      void'(send_release($urandom_range(waves_used - 1, 0), $urandom_range(3, 0) == 0 ?
-                         SCOPE_SYS : SCOPE_DEV));
+      void'(send_release(
+          $urandom_range(waves_used - 1, 0), $urandom_range(3, 0) == 0 ? SCOPE_SYS : SCOPE_DEV
+      ));
       releases++;
     end
-    if (with_releases && $urandom_range(99, 0) == 0) void'(send_load($urandom_range(waves_used - 1,
-                                                                                    0), l));
+    if (with_releases && $urandom_range(99, 0) == 0)
+      void'(send_load($urandom_range(waves_used - 1, 0), l));
   end
   drain_all();
   messages = u_ref.reduce_msgs_line.exists(l) ? u_ref.reduce_msgs_line[l] : 0;
@@ -231,6 +238,9 @@ task automatic test_atomic_load_pending();
       id = send_reduce(3, l, atomic_mask(wide, 32'h0000_0011), AMO_ADD, wide);
       wait_accepted(id);
       wait_cycles(delay);
+      if (u_ref.reduce_msgs_line.exists(l)) begin
+        u_ref.fail($sformatf("the reductions to line %h left before the load was sent", l));
+      end
       void'(send_load(other, l, lane_bytes(32'h0000_0001)));
       void'(send_load(1 - other, l));
       void'(send_reduce(0, l, atomic_mask(wide, 32'h0000_0001), AMO_XOR, wide));
@@ -263,8 +273,7 @@ task automatic test_atomic_dr1();
         wait_accepted(id);
         wait_cycles(delay);
         if (kind == 0) void'(send_reduce(1, l, mask));
-        else
-          void'(send_atomic(1, l, mask, AMO_ADD, 1'b0, kind == 2, SCOPE_WG, atomic_operands(0)));
+        else void'(send_atomic(1, l, mask, AMO_ADD, 1'b0, kind == 2, SCOPE_WG, atomic_operands(0)));
         void'(send_load(1, l));
         void'(send_load(2, l));
         void'(send_load(0, l));
@@ -290,8 +299,19 @@ task automatic test_atomic_dr4();
       void'(send_load(0, l));
       wait_quiet();
       wait_cycles(10);
-      void'(send_atomic(0, l, atomic_mask(wide, lane_mask_t'($urandom()) | 32'h1), amo_e'(amo),
-                        wide, ret, SCOPE_WG, atomic_operands(wide)));
+      void'(send_atomic(
+          0,
+          l,
+          atomic_mask(
+              wide, lane_mask_t'($urandom()) | 32'h1
+          ),
+          amo_e'(amo),
+          wide,
+          ret,
+          SCOPE_WG,
+          atomic_operands(
+              wide)
+      ));
       void'(send_release(0));
       wait_quiet();
       void'(send_acquire(1));
@@ -299,13 +319,32 @@ task automatic test_atomic_dr4();
       wait_quiet();
       // the same with the release from another wave and a store joining the line
       wait_cycles(10);
-      void'(send_atomic(0, l, atomic_mask(wide, 32'h8000_0001), amo_e'(amo), wide, ret, SCOPE_WG,
-                        atomic_operands(wide)));
+      void'(send_atomic(
+          0,
+          l,
+          atomic_mask(
+              wide, 32'h8000_0001
+          ),
+          amo_e'(amo),
+          wide,
+          ret,
+          SCOPE_WG,
+          atomic_operands(
+              wide)
+      ));
       void'(send_store(0, l, lane_bytes(32'h0000_0100)));
       void'(send_release(0));
       void'(send_release(1));
       wait_quiet();
     end
+  end
+  // every atomic hit a resident line, so all of them ran in place
+  if (u_ref.reduce_msgs != 0 || u_ref.atomic_msgs != 0) begin
+    u_ref.fail($sformatf(
+               "%0d REDUCE and %0d ATOMIC messages from workgroup atomics that hit",
+               u_ref.reduce_msgs,
+               u_ref.atomic_msgs
+               ));
   end
   drain_all();
 endtask
@@ -387,11 +426,22 @@ task automatic test_atomic_return();
   for (int unsigned scope = 0; scope < 3; scope++) begin
     for (int unsigned amo = 0; amo < 8; amo++) begin
       for (int unsigned wide = 0; wide < 2; wide++) begin
-        line_addr_t l = pool[(amo + scope) % pool.size()];
+        line_addr_t  l = pool[(amo+scope)%pool.size()];
         int unsigned w = (amo * 2 + wide) % Waves;
         if (scope == 0 && amo % 2 == 0) void'(send_load(w, l));
-        void'(send_atomic(w, l, atomic_mask(wide, lane_mask_t'($urandom()) | 32'h3), amo_e'(amo),
-                          wide, 1'b1, scope_e'(scope), atomic_operands(wide)));
+        void'(send_atomic(
+            w,
+            l,
+            atomic_mask(
+                wide, lane_mask_t'($urandom()) | 32'h3
+            ),
+            amo_e'(amo),
+            wide,
+            1'b1,
+            scope_e'(scope),
+            atomic_operands(
+                wide)
+        ));
       end
     end
     wait_quiet();
@@ -405,16 +455,46 @@ task automatic test_atomic_return();
     bit wide = $urandom_range(1, 0);
     while (u_coal.queued() > 3) @(posedge clk);
     if (kind < 50) begin
-      void'(send_atomic(w, l, atomic_mask(wide, sparse_lanes()), amo_e'($urandom_range(7, 0)),
-                        wide, 1'b1, scope_e'($urandom_range(2, 0)), atomic_operands(wide)));
+      void'(send_atomic(
+          w,
+          l,
+          atomic_mask(
+              wide, sparse_lanes()
+          ),
+          amo_e'($urandom_range(
+              7, 0
+          )),
+          wide,
+          1'b1,
+          scope_e'($urandom_range(
+              2, 0
+          )),
+          atomic_operands(
+              wide)
+      ));
     end else if (kind < 65) begin
       void'(send_load(w, l, random_mask()));
     end else if (kind < 75) begin
       // store values must not repeat, or the model cannot tell which store a write carried
       void'(send_store(w, l, atomic_mask(wide, sparse_lanes())));
     end else if (kind < 85) begin
-      void'(send_atomic(w, l, atomic_mask(wide, sparse_lanes()), amo_e'($urandom_range(7, 0)),
-                        wide, 1'b0, scope_e'($urandom_range(2, 0)), atomic_operands(wide)));
+      void'(send_atomic(
+          w,
+          l,
+          atomic_mask(
+              wide, sparse_lanes()
+          ),
+          amo_e'($urandom_range(
+              7, 0
+          )),
+          wide,
+          1'b0,
+          scope_e'($urandom_range(
+              2, 0
+          )),
+          atomic_operands(
+              wide)
+      ));
     end else if (kind < 92) begin
       void'(send_release(w, scope_e'($urandom_range(2, 0))));
     end else begin
@@ -446,7 +526,8 @@ task automatic test_atomic_illegal();
       mask = lane_bytes(lanes);
     end
     r = atomic_req(n % Waves, l, mask, amo, wide, n[4], scope_e'(n % 3), atomic_operands(wide));
-    if (!u_ref.illegal(r)) u_ref.fail("the test built a legal atomic where it meant an illegal one");
+    if (!u_ref.illegal(r))
+      u_ref.fail("the test built a legal atomic where it meant an illegal one");
     void'(issue(r));
     void'(send_load((n + 1) % Waves, l));
     wait_quiet();
@@ -475,12 +556,41 @@ task automatic test_atomic_random();
     end
     while (u_coal.queued() > 3) @(posedge clk);
     if (kind < 30) begin
-      void'(send_atomic(w, l, atomic_mask(wide, sparse_lanes()), amo_e'($urandom_range(7, 0)),
-                        wide, 1'b0, $urandom_range(3, 0) == 0 ? SCOPE_WG : SCOPE_DEV,
-                        atomic_operands(wide)));
+      void'(send_atomic(
+          w,
+          l,
+          atomic_mask(
+              wide, sparse_lanes()
+          ),
+          amo_e'($urandom_range(
+              7, 0
+          )),
+          wide,
+          1'b0,
+          $urandom_range(
+              3, 0
+          ) == 0 ? SCOPE_WG : SCOPE_DEV,
+          atomic_operands(
+              wide)
+      ));
     end else if (kind < 40) begin
-      void'(send_atomic(w, l, atomic_mask(wide, sparse_lanes()), amo_e'($urandom_range(7, 0)),
-                        wide, 1'b1, scope_e'($urandom_range(2, 0)), atomic_operands(wide)));
+      void'(send_atomic(
+          w,
+          l,
+          atomic_mask(
+              wide, sparse_lanes()
+          ),
+          amo_e'($urandom_range(
+              7, 0
+          )),
+          wide,
+          1'b1,
+          scope_e'($urandom_range(
+              2, 0
+          )),
+          atomic_operands(
+              wide)
+      ));
     end else if (kind < 65) begin
       void'(send_load(w, l, random_mask(), $urandom_range(19, 0) == 0 ? SCOPE_SYS : SCOPE_DEV));
     end else if (kind < 82) begin

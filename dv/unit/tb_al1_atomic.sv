@@ -7,8 +7,8 @@ module tb_al1_atomic;
   int unsigned             alu_errors;
   int unsigned             alu_checks;
   logic        [Cases-1:0] done;
-  int unsigned             errors  [Cases];
-  int unsigned             messages[Cases];
+  int unsigned             errors     [Cases];
+  int unsigned             messages   [Cases];
 
   initial clk = 1'b0;
   always #5 clk = ~clk;

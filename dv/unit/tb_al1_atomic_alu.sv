@@ -41,9 +41,10 @@ module tb_al1_atomic_alu
       if (errors_o <= MaxReports) begin
         for (int unsigned k = 0; k < LineWords; k++) begin
           if (result[32*k+:32] !== expected[32*k+:32]) begin
-            $display("ERROR alu %s amo %0d wide %0b word %0d: old %h operand %h, result %h, expected %h",
-                     what, amo, wide, k, old[32*k+:32], operand[32*k+:32], result[32*k+:32],
-                     expected[32*k+:32]);
+            $display(
+                "ERROR alu %s amo %0d wide %0b word %0d: old %h operand %h, result %h, expected %h",
+                what, amo, wide, k, old[32*k+:32], operand[32*k+:32], result[32*k+:32],
+                expected[32*k+:32]);
             break;
           end
         end
@@ -52,7 +53,7 @@ module tb_al1_atomic_alu
   endtask
 
   initial begin
-    done_o = 1'b0;
+    done_o   = 1'b0;
     errors_o = 0;
     checks_o = 0;
     @(negedge clk_i);
@@ -61,8 +62,8 @@ module tb_al1_atomic_alu
         automatic int unsigned size = width ? 8 : 4;
         automatic int unsigned lanes = LineBytes / size;
         automatic int unsigned edges = edge_count(width[0]);
-        amo  = amo_e'(op);
-        wide = width[0];
+        amo   = amo_e'(op);
+        wide  = width[0];
 
         // every pair of edge values, lane by lane
         mask  = '1;

@@ -69,43 +69,43 @@ module tb_al1_atomic_case
   } link_state_e;
 
   // design ports
-  logic                      rst_n;
-  logic                      avail;
-  logic                      a_take;
-  logic                      t_valid;
-  pipe_op_t                  t_op;
-  logic                      c_valid;
-  pipe_op_t                  c_op;
-  line_data_t                c_data;
-  logic                      c_inplace;
-  logic        [  Waves-1:0] phase;
-  logic                      c_push_valid;
-  outq_entry_t               c_push;
-  logic                      c_amo_push_valid;
-  outq_entry_t               c_amo_push;
-  logic                      c_join;
-  logic                      int_valid;
-  logic                      int_urgent;
-  logic                      int_ready;
-  int_req_t                  int_req;
+  logic                        rst_n;
+  logic                        avail;
+  logic                        a_take;
+  logic                        t_valid;
+  pipe_op_t                    t_op;
+  logic                        c_valid;
+  pipe_op_t                    c_op;
+  line_data_t                  c_data;
+  logic                        c_inplace;
+  logic        [    Waves-1:0] phase;
+  logic                        c_push_valid;
+  outq_entry_t                 c_push;
+  logic                        c_amo_push_valid;
+  outq_entry_t                 c_amo_push;
+  logic                        c_join;
+  logic                        int_valid;
+  logic                        int_urgent;
+  logic                        int_ready;
+  int_req_t                    int_req;
   logic        [ LinkIdxW-1:0] wd_index;
   logic        [LinkBeatW-1:0] wd_beat;
   logic        [ LinkBits-1:0] wd_data;
   logic        [LinkBytes-1:0] wd_mask;
-  logic                      wd_pending;
-  logic                      wd_take;
-  logic                      sent_valid;
-  link_tag_t                 sent_tag;
-  outq_entry_t               sent_entry;
-  logic        [  Waves-1:0] sent_waves;
-  logic        [  Waves-1:0] sent_phases;
+  logic                        wd_pending;
+  logic                        wd_take;
+  logic                        sent_valid;
+  link_tag_t                   sent_tag;
+  outq_entry_t                 sent_entry;
+  logic        [    Waves-1:0] sent_waves;
+  logic        [    Waves-1:0] sent_phases;
   logic        [ LinkIdxW-1:0] a_ret_tag;
-  line_addr_t                a_ret_line;
-  ret_idx_t                  c_ret_slot;
-  logic                      tag_free;
+  line_addr_t                  a_ret_line;
+  ret_idx_t                    c_ret_slot;
+  logic                        tag_free;
   logic        [ LinkIdxW-1:0] tag_free_index;
-  ctrl_t                     ctrl;
-  perf_event_t               perf;
+  ctrl_t                       ctrl;
+  perf_event_t                 perf;
 
   al1_atomic #(
       .Waves     (Waves),
@@ -154,44 +154,44 @@ module tb_al1_atomic_case
   );
 
   // stimulus and model state
-  stage_t                    front_q          [$];
-  stage_t                    t_stage;
-  stage_t                    c_stage;
-  logic                      front_offer_q;
-  logic                      front_atomic_q;
-  logic                      amoret_offer_q;
-  logic        [ LinkIdxW-1:0] amoret_tag_q;
-  logic                      want_drain_q;
-  int unsigned               gap_permille;
-  int unsigned               drain_permille;
-  int unsigned               link_delay_max;
+  stage_t                     front_q          [          $];
+  stage_t                     t_stage;
+  stage_t                     c_stage;
+  logic                       front_offer_q;
+  logic                       front_atomic_q;
+  logic                       amoret_offer_q;
+  logic        [LinkIdxW-1:0] amoret_tag_q;
+  logic                       want_drain_q;
+  int unsigned                gap_permille;
+  int unsigned                drain_permille;
+  int unsigned                link_delay_max;
   logic        [MaxWaves-1:0] phase_model;
 
-  run_t                      runs             [line_addr_t];
-  message_t                  inflight         [int unsigned];
-  int unsigned               link_q           [$];
-  link_state_e               link_state;
-  int unsigned               link_index;
-  int unsigned               link_tag;
-  int unsigned               link_beat;
-  message_t                  link_message;
-  ret_t                      returns          [int unsigned];
-  ret_t                      in_pipe          [int unsigned];
-  bit                        tag_busy         [int unsigned];
-  int unsigned               next_tag;
+  run_t                       runs             [line_addr_t];
+  message_t                   inflight         [int unsigned];
+  int unsigned                link_q           [          $];
+  link_state_e                link_state;
+  int unsigned                link_index;
+  int unsigned                link_tag;
+  int unsigned                link_beat;
+  message_t                   link_message;
+  ret_t                       returns          [int unsigned];
+  ret_t                       in_pipe          [int unsigned];
+  bit                         tag_busy         [int unsigned];
+  int unsigned                next_tag;
 
-  longint                    cycle;
-  logic                      reset_req;
-  int unsigned               reset_left;
-  longint                    lanes_expected;
-  longint                    lanes_counted;
-  longint                    reduces_expected;
-  longint                    reduces_counted;
-  int unsigned               holds;
-  int unsigned               pending_waits;
-  int unsigned               closes_seen      [string];
-  int unsigned               front_issued;
-  longint                    last_progress;
+  longint                     cycle;
+  logic                       reset_req;
+  int unsigned                reset_left;
+  longint                     lanes_expected;
+  longint                     lanes_counted;
+  longint                     reduces_expected;
+  longint                     reduces_counted;
+  int unsigned                holds;
+  int unsigned                pending_waits;
+  int unsigned                closes_seen      [string];
+  int unsigned                front_issued;
+  longint                     last_progress;
 
   // drain, returning atomic and front operation share stage A in that order
   assign int_ready = int_valid && (int_urgent || want_drain_q || (!front_offer_q && !amoret_offer_q));
@@ -242,7 +242,7 @@ module tb_al1_atomic_case
     r.data = amo_merge(r.amo, r.wide, s.op.mask, r.bytes, r.data, s.data);
     r.bytes |= s.op.mask;
     if (!r.waves[s.op.wave]) begin
-      r.waves[s.op.wave] = 1'b1;
+      r.waves[s.op.wave]  = 1'b1;
       r.phases[s.op.wave] = phase_model[s.op.wave];
     end
     runs[s.op.line] = r;
@@ -289,8 +289,15 @@ module tb_al1_atomic_case
     end
     r = runs[entry.line];
     if (entry.kind != LINK_REDUCE || entry.amo != r.amo || entry.amo_wide != r.wide) begin
-      error($sformatf("push of line %h as kind %0d amo %0d wide %0b, expected REDUCE amo %0d wide %0b",
-                      entry.line, entry.kind, entry.amo, entry.amo_wide, r.amo, r.wide));
+      error($sformatf(
+            "push of line %h as kind %0d amo %0d wide %0b, expected REDUCE amo %0d wide %0b",
+            entry.line,
+            entry.kind,
+            entry.amo,
+            entry.amo_wide,
+            r.amo,
+            r.wide
+            ));
     end
     queue_message(entry, r.bytes, r.data, r.waves, r.phases, '0);
     runs.delete(entry.line);
@@ -326,16 +333,21 @@ module tb_al1_atomic_case
         join_expected = 1'b1;
       end else begin
         run_t r = runs[line];
-        bit compatible = r.amo == s.op.amo && r.wide == s.op.amo_wide;
+        bit   compatible = r.amo == s.op.amo && r.wide == s.op.amo_wide;
         if (c_push_valid && c_push.line == line) begin
-          if (compatible && early(r)) error($sformatf("entry of line %h closed without a cause", line));
-          consume(c_push, !compatible ? "opcode or width" : (r.closed ? "release" : "timeout or full"));
+          if (compatible && early(r))
+            error($sformatf("entry of line %h closed without a cause", line));
+          consume(c_push,
+                  !compatible ? "opcode or width" : (r.closed ? "release" : "timeout or full"));
           push_used = 1'b1;
           open_run(s);
           join_expected = 1'b1;
         end else if (!compatible || r.closed || timed_out(r)) begin
-          error($sformatf("reduction to line %h met a %s entry and did not push it", line,
-                          !compatible ? "different-opcode" : (r.closed ? "released" : "timed-out")));
+          error($sformatf(
+                "reduction to line %h met a %s entry and did not push it",
+                line,
+                !compatible ? "different-opcode" : (r.closed ? "released" : "timed-out")
+                ));
           runs.delete(line);
           open_run(s);
           join_expected = 1'b1;
@@ -353,27 +365,35 @@ module tb_al1_atomic_case
         logic [MaxWaves-1:0] phases = '0;
         if (c_amo_push.kind != LINK_ATOMIC || c_amo_push.line != line ||
             c_amo_push.amo != s.op.amo || c_amo_push.amo_wide != s.op.amo_wide) begin
-          error($sformatf("atomic push kind %0d line %h amo %0d wide %0b, expected line %h amo %0d",
-                          c_amo_push.kind, c_amo_push.line, c_amo_push.amo, c_amo_push.amo_wide,
-                          line, s.op.amo));
+          error($sformatf(
+                "atomic push kind %0d line %h amo %0d wide %0b, expected line %h amo %0d",
+                c_amo_push.kind,
+                c_amo_push.line,
+                c_amo_push.amo,
+                c_amo_push.amo_wide,
+                line,
+                s.op.amo
+                ));
         end
-        waves[s.op.wave] = 1'b1;
+        waves[s.op.wave]  = 1'b1;
         phases[s.op.wave] = phase_model[s.op.wave];
-        queue_message(c_amo_push, s.op.mask, amo_merge(s.op.amo, s.op.amo_wide, s.op.mask, '0,
-                                                       '0, s.data), waves, phases, s.op.ret_slot);
+        queue_message(c_amo_push, s.op.mask, amo_merge(
+                      s.op.amo, s.op.amo_wide, s.op.mask, '0, '0, s.data), waves, phases,
+                      s.op.ret_slot);
         amo_used = 1'b1;
       end
     end else if (s.op.src == SRC_FRONT &&
                  (s.op.op == OP_LOAD || s.op.op == OP_STORE || s.op.op == OP_ATOMIC)) begin
-      flush_line(line, s.op.op == OP_LOAD ? "load" : (s.op.op == OP_STORE ? "store" :
-                                                      "in-place atomic"), push_used);
+      flush_line(line,
+                 s.op.op == OP_LOAD ? "load" : (s.op.op == OP_STORE ? "store" : "in-place atomic"),
+                 push_used);
       join_known = 1'b1;
     end else if ((s.op.src == SRC_FRONT && s.op.op == OP_RELEASE) || s.op.src == SRC_RELFLIP) begin
       foreach (runs[l]) begin
         if (runs[l].waves[s.op.wave]) begin
           run_t r = runs[l];
           r.closed = 1'b1;
-          runs[l] = r;
+          runs[l]  = r;
         end
       end
       phase_model[s.op.wave] = ~phase_model[s.op.wave];
@@ -383,8 +403,8 @@ module tb_al1_atomic_case
         if (runs.exists(c_push.line) && early(runs[c_push.line])) begin
           error($sformatf("drain pushed the open entry of line %h", c_push.line));
         end
-        consume(c_push, runs.exists(c_push.line) && runs[c_push.line].closed ? "release" :
-                "timeout or full");
+        consume(c_push, runs.exists(c_push.line
+                ) && runs[c_push.line].closed ? "release" : "timeout or full");
         push_used = 1'b1;
       end
       join_known = 1'b1;
@@ -394,12 +414,12 @@ module tb_al1_atomic_case
         error($sformatf("returning atomic with tag %0d at C that the testbench never sent", tag));
       end else begin
         if (c_ret_slot != in_pipe[tag].slot) begin
-          error($sformatf("tag %0d returns to slot %0d, expected %0d", tag, c_ret_slot,
-                          in_pipe[tag].slot));
+          error($sformatf(
+                "tag %0d returns to slot %0d, expected %0d", tag, c_ret_slot, in_pipe[tag].slot));
         end
         if (!tag_free || tag_free_index != tag) begin
-          error($sformatf("tag %0d not freed at C (free %0b index %0d)", tag, tag_free,
-                          tag_free_index));
+          error($sformatf(
+                "tag %0d not freed at C (free %0b index %0d)", tag, tag_free, tag_free_index));
         end
         in_pipe.delete(tag);
         tag_busy.delete(tag);
@@ -415,8 +435,9 @@ module tb_al1_atomic_case
     end
     if (c_amo_push_valid && !amo_used) error("LINK_ATOMIC push without a returning atomic at C");
     if (join_known && c_join != join_expected) begin
-      error($sformatf("join %0b at C, expected %0b (wave %0d line %h)", c_join, join_expected,
-                      s.op.wave, line));
+      error($sformatf(
+            "join %0b at C, expected %0b (wave %0d line %h)", c_join, join_expected, s.op.wave, line
+            ));
     end
   endfunction
 
@@ -430,14 +451,16 @@ module tb_al1_atomic_case
     do begin
       link_tag = next_tag;
       next_tag = (next_tag + 1) % WriteTags;
-    end while (tag_busy.exists(link_tag));
+    end while (tag_busy.exists(
+        link_tag
+    ));
     sent_valid <= 1'b1;
-    sent_tag <= write_tag(LinkIdxW'(link_tag));
+    sent_tag   <= write_tag(LinkIdxW'(link_tag));
     sent_entry <= m.entry;
     link_message = m;
     link_beat = 0;
     wd_index <= LinkIdxW'(link_index);
-    wd_beat <= '0;
+    wd_beat  <= '0;
     link_state = LINK_SENT;
   endfunction
 
@@ -450,9 +473,14 @@ module tb_al1_atomic_case
     if (link_state == LINK_SENT) begin
       if (sent_waves != m.waves[Waves-1:0] ||
           (sent_phases & sent_waves) != (m.phases[Waves-1:0] & m.waves[Waves-1:0])) begin
-        error($sformatf("entry %0d sent with waves %h phases %h, expected %h %h", link_index,
-                        sent_waves, sent_phases & sent_waves, m.waves[Waves-1:0],
-                        m.phases[Waves-1:0] & m.waves[Waves-1:0]));
+        error($sformatf(
+              "entry %0d sent with waves %h phases %h, expected %h %h",
+              link_index,
+              sent_waves,
+              sent_phases & sent_waves,
+              m.waves[Waves-1:0],
+              m.phases[Waves-1:0] & m.waves[Waves-1:0]
+              ));
       end
       if (m.entry.kind == LINK_REDUCE) reduces_expected++;
       else begin
@@ -471,18 +499,23 @@ module tb_al1_atomic_case
       pending_waits++;
     end else begin
       logic [LinkBytes-1:0] bytes = m.bytes[link_beat*LinkBytes+:LinkBytes];
-      logic [LinkBits-1:0] data = m.data[link_beat*LinkBits+:LinkBits];
+      logic [ LinkBits-1:0] data = m.data[link_beat*LinkBits+:LinkBits];
       // the first beat copies the line to the staging register and frees the entry
       if (link_beat == 0) inflight.delete(link_index);
       if (wd_mask != bytes) begin
-        error($sformatf("entry %0d beat %0d mask %h, expected %h", link_index, link_beat, wd_mask,
-                        bytes));
+        error($sformatf(
+              "entry %0d beat %0d mask %h, expected %h", link_index, link_beat, wd_mask, bytes));
       end
       for (int unsigned b = 0; b < LinkBytes; b++) begin
         if (bytes[b] && wd_data[8*b+:8] != data[8*b+:8]) begin
-          error($sformatf("entry %0d line %h byte %0d is %h, expected %h", link_index,
-                          m.entry.line, link_beat * LinkBytes + b, wd_data[8*b+:8],
-                          data[8*b+:8]));
+          error($sformatf(
+                "entry %0d line %h byte %0d is %h, expected %h",
+                link_index,
+                m.entry.line,
+                link_beat * LinkBytes + b,
+                wd_data[8*b+:8],
+                data[8*b+:8]
+                ));
           break;
         end
       end
@@ -529,7 +562,7 @@ module tb_al1_atomic_case
     if (reset_req || reset_left != 0) begin
       // reset in mid-traffic: everything in flight is dropped
       if (reset_req) begin
-        reset_req = 1'b0;
+        reset_req  = 1'b0;
         reset_left = 3;
       end
       reset_left--;
@@ -552,11 +585,12 @@ module tb_al1_atomic_case
     end else begin
       // what entered stage A this cycle
       if (int_ready) begin
-        entered.valid = 1'b1;
-        entered.op.src = int_req.src;
+        entered.valid   = 1'b1;
+        entered.op.src  = int_req.src;
         entered.op.wave = int_req.wave;
         entered.op.line = int_req.line;
-        if (int_req.src != SRC_CMB_DRAIN) error($sformatf("drain offered with source %0d", int_req.src));
+        if (int_req.src != SRC_CMB_DRAIN)
+          error($sformatf("drain offered with source %0d", int_req.src));
       end else if (amoret_offer_q) begin
         automatic int unsigned tag = amoret_tag_q;
         automatic ret_t r = returns[tag];
@@ -579,9 +613,10 @@ module tb_al1_atomic_case
 
       if (entered.valid || wd_take || quiet()) last_progress = cycle;
       if (cycle - last_progress > IdleLimit) begin
-        $display("ERROR %m CmbEntries=%0d cycle %0d: no progress for %0d cycles (%0d queued, avail %0b, link state %0d, pending %0b, %0d entries in flight)",
-                 CmbEntries, cycle, IdleLimit, front_q.size(), avail, link_state, wd_pending,
-                 inflight.num());
+        $display(
+            "ERROR %m CmbEntries=%0d cycle %0d: no progress for %0d cycles (%0d queued, avail %0b, link state %0d, pending %0b, %0d entries in flight)",
+            CmbEntries, cycle, IdleLimit, front_q.size(), avail, link_state, wd_pending,
+            inflight.num());
         $fatal(1, "TEST FAILED");
       end
 
@@ -611,7 +646,7 @@ module tb_al1_atomic_case
       foreach (returns[tag]) begin
         if (returns[tag].due <= cycle && !chance(300)) begin
           amoret_offer_q <= 1'b1;
-          amoret_tag_q <= LinkIdxW'(tag);
+          amoret_tag_q   <= LinkIdxW'(tag);
           break;
         end
       end
@@ -636,8 +671,9 @@ module tb_al1_atomic_case
 
   function automatic void reduce(int unsigned wave, line_addr_t line, amo_e amo, logic wide,
                                  byte_mask_t mask = '0, bit random_mask = 1'b1);
-    stage_t s = front_op(OP_ATOMIC, wave, line, random_mask ? random_lane_mask(wide) : mask,
-                         random_operands(wide));
+    stage_t s = front_op(
+        OP_ATOMIC, wave, line, random_mask ? random_lane_mask(wide) : mask, random_operands(wide)
+    );
     s.op.amo = amo;
     s.op.amo_wide = wide;
     s.op.scope = scope_e'($urandom_range(2, 0));
@@ -664,7 +700,7 @@ module tb_al1_atomic_case
     front_q.push_back(s);
   endfunction
 
-  function automatic void access(op_e op, int unsigned wave, line_addr_t line);
+  function automatic void access (op_e op, int unsigned wave, line_addr_t line);
     front_q.push_back(front_op(op, wave, line, '1, {LineWords{$urandom()}}));
   endfunction
 
@@ -693,7 +729,8 @@ module tb_al1_atomic_case
     wait_quiet();
     start = cycle;
     while ((runs.num() != 0 || !quiet()) && cycle - start < IdleLimit) @(posedge clk_i);
-    foreach (runs[l]) error($sformatf("entry of line %h never sent after a release of every wave", l));
+    foreach (runs[l])
+      error($sformatf("entry of line %h never sent after a release of every wave", l));
     runs.delete();
     repeat (4) @(posedge clk_i);
   endtask
@@ -718,7 +755,7 @@ module tb_al1_atomic_case
     int unsigned holds_before = holds;
     int unsigned messages_before = messages_o;
     set_timeout(NoTimeout);
-    gap_permille = 0;
+    gap_permille   = 0;
     drain_permille = 0;
     for (int unsigned n = 0; n < ops; n++) begin
       reduce($urandom_range(Waves - 1, 0), line_of(0), AMO_ADD, 1'b0);
@@ -728,7 +765,8 @@ module tb_al1_atomic_case
     $display("%m: %0d merges, %0d cycles held at A, %0d messages before the releases", ops,
              holds - holds_before, messages_o - messages_before);
     if (CmbEntries >= 8 && holds != holds_before) error("back-to-back merges were held at A");
-    if (CmbEntries >= 8 && messages_o != messages_before) error("a hot entry closed without a cause");
+    if (CmbEntries >= 8 && messages_o != messages_before)
+      error("a hot entry closed without a cause");
     drain_all();
   endtask
 
@@ -736,12 +774,12 @@ module tb_al1_atomic_case
   task automatic phase_opcodes();
     int unsigned cause = 0;
     set_timeout(NoTimeout);
-    gap_permille = 200;
+    gap_permille   = 200;
     drain_permille = 100;
     for (int unsigned amo = 0; amo < 8; amo++) begin
       for (int unsigned wide = 0; wide < 2; wide++) begin
         for (int unsigned round = 0; round < 9; round++) begin
-          line_addr_t line = line_of(16 + cause % 3);
+          line_addr_t  line = line_of(16 + cause % 3);
           int unsigned member = $urandom_range(Waves - 1, 0);
           int unsigned count = $urandom_range(6, 1);
           reduce(member, line, amo_e'(amo), wide[0]);
@@ -751,8 +789,8 @@ module tb_al1_atomic_case
           case (cause % 9)
             0: release_op(member);
             1: release_op(member, 1'b1);
-            2: access(OP_LOAD, $urandom_range(Waves - 1, 0), line);
-            3: access(OP_STORE, member, line);
+            2: access (OP_LOAD, $urandom_range(Waves - 1, 0), line);
+            3: access (OP_STORE, member, line);
             4: in_place(member, line, cause % 2);
             5: returning($urandom_range(Waves - 1, 0), line, amo_e'($urandom_range(7, 0)), wide[0]);
             6: reduce(member, line, amo_e'((amo + 1) % 8), wide[0]);
@@ -784,11 +822,10 @@ module tb_al1_atomic_case
       int unsigned timeout = k == 0 ? 1 : (k == 1 ? 3 : (k == 2 ? 8 : 20));
       int unsigned holds_before = holds;
       set_timeout(timeout);
-      gap_permille = k == 3 ? 300 : 0;
+      gap_permille   = k == 3 ? 300 : 0;
       drain_permille = 0;
       for (int unsigned n = 0; n < 150; n++) begin
-        reduce($urandom_range(Waves - 1, 0), line_of(32 + k), k == 2 ? AMO_XOR : AMO_ADD,
-               k == 1);
+        reduce($urandom_range(Waves - 1, 0), line_of(32 + k), k == 2 ? AMO_XOR : AMO_ADD, k == 1);
         throttle(8);
       end
       wait_quiet();
@@ -803,7 +840,7 @@ module tb_al1_atomic_case
   // more lines than entries
   task automatic phase_full();
     set_timeout(NoTimeout);
-    gap_permille = 0;
+    gap_permille   = 0;
     drain_permille = 50;
     for (int unsigned n = 0; n < 40 * CmbEntries; n++) begin
       reduce($urandom_range(Waves - 1, 0), line_of(64 + n % (CmbEntries + 3)), AMO_OR, 1'b0);
@@ -817,14 +854,14 @@ module tb_al1_atomic_case
   task automatic phase_random(int unsigned ops, bit with_reset);
     int unsigned lines = CmbEntries / 2 + 2;
     for (int unsigned n = 0; n < ops; n++) begin
-      line_addr_t line = line_of(128 + $urandom_range(lines - 1, 0));
+      line_addr_t  line = line_of(128 + $urandom_range(lines - 1, 0));
       int unsigned wave = $urandom_range(Waves - 1, 0);
       int unsigned kind = $urandom_range(99, 0);
       if (n % 500 == 0) begin
         // a new timeout only applies to entries opened after it
         drain_all();
         ctrl.cmb_timeout <= 16'((n / 500) % 3 == 0 ? NoTimeout : $urandom_range(40, 2));
-        gap_permille = $urandom_range(400, 0);
+        gap_permille   = $urandom_range(400, 0);
         drain_permille = $urandom_range(300, 0);
         link_delay_max = $urandom_range(6, 0);
       end
@@ -834,11 +871,12 @@ module tb_al1_atomic_case
         while (reset_req || reset_left != 0) @(posedge clk_i);
         repeat (2) @(posedge clk_i);
       end
-      if (kind < 55) reduce(wave, line, amo_e'($urandom_range(2, 0) * 3), $urandom_range(4, 0) == 0);
+      if (kind < 55)
+        reduce(wave, line, amo_e'($urandom_range(2, 0) * 3), $urandom_range(4, 0) == 0);
       else if (kind < 62) returning(wave, line, amo_e'($urandom_range(7, 0)), $urandom_range(1, 0));
       else if (kind < 68) in_place(wave, line, $urandom_range(1, 0));
-      else if (kind < 76) access(OP_LOAD, wave, line);
-      else if (kind < 82) access(OP_STORE, wave, line);
+      else if (kind < 76) access (OP_LOAD, wave, line);
+      else if (kind < 82) access (OP_STORE, wave, line);
       else if (kind < 94) release_op(wave, $urandom_range(3, 0) == 0);
       else repeat ($urandom_range(8, 1)) @(posedge clk_i);
       throttle();
@@ -901,16 +939,19 @@ module tb_al1_atomic_case
 
     // counters, over the part after the reset
     repeat (4) @(posedge clk_i);
-    $display("%m: %0d messages, %0d cycles waiting on pending data, lanes combined %0d (model %0d), reduce messages %0d (model %0d)",
-             messages_o, pending_waits, lanes_counted, lanes_expected, reduces_counted,
-             reduces_expected);
+    $display(
+        "%m: %0d messages, %0d cycles waiting on pending data, lanes combined %0d (model %0d), reduce messages %0d (model %0d)",
+        messages_o, pending_waits, lanes_counted, lanes_expected, reduces_counted,
+        reduces_expected);
     foreach (closes_seen[c]) $display("%m: %0d entries sent after close by %s", closes_seen[c], c);
     if (pending_waits == 0) error("the link never met a data-pending entry");
     if (lanes_counted != lanes_expected) begin
-      error($sformatf("lanes_combined adds up to %0d, expected %0d", lanes_counted, lanes_expected));
+      error($sformatf("lanes_combined adds up to %0d, expected %0d", lanes_counted, lanes_expected
+            ));
     end
     if (reduces_counted != reduces_expected) begin
-      error($sformatf("reduce_sent adds up to %0d, expected %0d", reduces_counted, reduces_expected));
+      error($sformatf("reduce_sent adds up to %0d, expected %0d", reduces_counted, reduces_expected
+            ));
     end
     done_o = 1'b1;
   end

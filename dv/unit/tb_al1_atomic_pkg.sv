@@ -31,9 +31,8 @@ package tb_al1_atomic_pkg;
   // Merge of one operation into accumulated data: a lane without a prior value takes the
   // operand, a lane with one is combined with it, and a lane outside the mask keeps its value.
   function automatic line_data_t amo_merge(amo_e amo, logic wide, byte_mask_t mask,
-                                           byte_mask_t prior, line_data_t old,
-                                           line_data_t operand);
-    line_data_t result = old;
+                                           byte_mask_t prior, line_data_t old, line_data_t operand);
+    line_data_t  result = old;
     int unsigned size = lane_bytes_of(wide);
     for (int unsigned e = 0; e < LineBytes / size; e++) begin
       logic [63:0] value;
@@ -81,7 +80,7 @@ package tb_al1_atomic_pkg;
 
   // half the lanes edge values, half random bits
   function automatic line_data_t random_operands(logic wide);
-    line_data_t data;
+    line_data_t  data;
     int unsigned size = lane_bytes_of(wide);
     for (int unsigned e = 0; e < LineBytes / size; e++) begin
       logic [63:0] value;
@@ -95,7 +94,7 @@ package tb_al1_atomic_pkg;
 
   // whole lanes: a few of them, a single one, or all
   function automatic byte_mask_t random_lane_mask(logic wide);
-    byte_mask_t mask = '0;
+    byte_mask_t  mask = '0;
     int unsigned size = lane_bytes_of(wide);
     int unsigned lanes = LineBytes / size;
     int unsigned pick = $urandom_range(15, 0);
