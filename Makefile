@@ -19,11 +19,12 @@ SLANG_WAIVERS := -Wno-useless-cast
 UNIT_TESTS := tb_al1_ram tb_al1_fifo
 include dv/tests.mk
 
-# every variable starts random (--x-initial unique with +verilator+rand+reset+2 at run time)
+JOBS ?= $(shell nproc)
+
+# Every variable starts random (--x-initial unique with +verilator+rand+reset+2 at run time).
 # The generated C++ is compiled without optimization: the testbench's inlined tasks make
 # functions so large that an optimizing build takes many times longer than the tests.
-JOBS ?= $(shell nproc)
-SIM_FLAGS := --binary --timing --assert -j $(JOBS) --timescale 1ns/1ps --x-assign unique \
+SIM_FLAGS := --binary --timing --assert --timescale 1ns/1ps --x-assign unique \
   --x-initial unique -Wno-fatal -CFLAGS -O0 $(WAIVERS)
 
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
@@ -41,9 +42,15 @@ $(LINT_TARGETS): lint-%:
 	$(SLANG) -q -Wextra -Werror $(SLANG_WAIVERS) --error-limit 0 -f rtl/al1_$*.f $(MACRO_MODELS) --top al1_top
 
 test:
-	@OUT=$(BUILD_DIR)/test SEED=$(SEED) TEST_TIMEOUT=$(TEST_TIMEOUT) SIM_FLAGS='$(SIM_FLAGS)' \
+	@OUT=$(BUILD_DIR)/test JOBS=$(JOBS) SEED=$(SEED) TEST_TIMEOUT=$(TEST_TIMEOUT) SIM_FLAGS='$(SIM_FLAGS)' \
 	  UNIT_TESTS='$(UNIT_TESTS)' BUILDS='$(BUILDS)' TESTS_large='$(TESTS_LARGE)' \
 	  TESTS_small='$(TESTS_SMALL)' bash scripts/run_tests.sh
+
+# every swept parameter value at the top level, one testbench build per entry of SWEEP_ALL
+.PHONY: sweep
+sweep:
+	@OUT=$(BUILD_DIR)/sweep JOBS=$(JOBS) SEED=$(SEED) TEST_TIMEOUT=$(TEST_TIMEOUT) SIM_FLAGS='$(SIM_FLAGS)' \
+	  BUILDS= SWEEP_BUILDS='$(SWEEP_ALL)' bash scripts/run_tests.sh
 
 # The macros are blackboxes read from the PDK's liberty files. scc runs on the bit-level
 # netlist, because on word-level cells it reports loops between unrelated bits of one signal.

@@ -1,1 +1,2 @@
-REGS_TESTS :=
+REGS_TESTS := regs_access regs_counters regs_illegal link_read_error link_ack_error \
+  link_unknown_tag reset_traffic

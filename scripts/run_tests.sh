@@ -1,29 +1,123 @@
 #!/usr/bin/env bash
 # A test passes when it exits with status 0, prints a line starting with "TEST PASSED" and
 # prints no "TEST FAILED", "%Error" or "%Fatal". Each line of dv/known_failing.txt holds a test
-# id (unit/<name>, large/<name> or small/<name>) followed by the reason.
+# id (unit/<name>, large/<name>, small/<name> or <sweep build>/<name>) followed by the reason.
 set -uo pipefail
 
 out=${OUT:?}
 seed=${SEED:?}
 limit=${TEST_TIMEOUT:?}
+jobs=${JOBS:-$(nproc)}
 read -r -a sim_flags <<<"${SIM_FLAGS:-}"
 known_list=dv/known_failing.txt
+
+# build list: directory, top module, file list and overrides; test list: id, build directory, test
+builds=()
+tests=()
+
+for test in ${UNIT_TESTS:-}; do
+  builds+=("$out/unit/$test|$test|-f dv/unit/unit.f")
+  tests+=("unit/$test|$out/unit/$test|")
+done
+
+for build_name in ${BUILDS:-}; do
+  list=TESTS_$build_name
+  names=${!list:-}
+  if [[ -z ${names//[[:space:]]/} ]]; then
+    tests+=("$build_name|none|")
+    continue
+  fi
+  builds+=("$out/$build_name|tb_top|-f dv/sim_$build_name.f")
+  for test in $names; do
+    tests+=("$build_name/$test|$out/$build_name|$test")
+  done
+done
+
+# extra builds with swept parameters, each name:build:overrides:tests with commas inside
+for entry in ${SWEEP_BUILDS:-}; do
+  IFS=: read -r name build_name overrides names <<<"$entry"
+  builds+=("$out/sweep/$name|tb_top|-f dv/sim_$build_name.f ${overrides//,/ }")
+  for test in ${names//,/ }; do
+    tests+=("$name/$test|$out/sweep/$name|$test")
+  done
+done
+
+build_one() {
+  local dir top args
+  IFS='|' read -r dir top args <<<"$1"
+  mkdir -p "$dir"
+  rm -f "$dir/built"
+  # shellcheck disable=SC2086
+  if verilator "${sim_flags[@]}" -j "$2" --top-module "$top" -Mdir "$dir" -o "V$top" $args \
+    >"$dir/build.log" 2>&1; then
+    touch "$dir/built"
+  fi
+}
+
+run_one() {
+  local id dir test binary log status result
+  IFS='|' read -r id dir test <<<"$1"
+  result=$out/results/${id//\//.}
+  if [[ $dir == none ]]; then
+    echo "fail|no tests listed for this build in dv/tests.mk" >"$result"
+    return
+  fi
+  if [[ ! -f $dir/built ]]; then
+    echo "fail|build failed, $dir/build.log" >"$result"
+    return
+  fi
+  binary=$(ls "$dir"/V* | head -n 1)
+  log=$dir/${test:-run}.log
+  timeout "$limit" "$binary" "+verilator+seed+$seed" +verilator+rand+reset+2 "+seed=$seed" \
+    ${test:+"+test=$test"} >"$log" 2>&1
+  status=$?
+  if ((status == 124)); then
+    echo "fail|timed out after $limit s, $log" >"$result"
+  elif ((status != 0)); then
+    echo "fail|exit status $status, $log" >"$result"
+  elif grep -Eq '%Error|%Fatal|TEST FAILED' "$log"; then
+    echo "fail|error reported in $log" >"$result"
+  elif ! grep -q '^TEST PASSED' "$log"; then
+    echo "fail|no TEST PASSED line in $log" >"$result"
+  else
+    echo "pass|" >"$result"
+  fi
+  grep '^FIGURE' "$log" | sed "s|^|  $id: |" >>"$result"
+}
+
+export -f build_one run_one
+export out seed limit
+export SIM_FLAGS_ARRAY=${SIM_FLAGS:-}
+
+rm -rf "$out/results"
+mkdir -p "$out/results"
+
+# builds side by side, sharing the cores
+count=${#builds[@]}
+if ((count > 0)); then
+  parallel=$((count < 4 ? count : 4))
+  per_build=$((jobs / parallel > 0 ? jobs / parallel : 1))
+  echo "building $count testbenches, $parallel at a time"
+  printf '%s\n' "${builds[@]}" |
+    xargs -d '\n' -P "$parallel" -I{} bash -c \
+      'read -r -a sim_flags <<<"$SIM_FLAGS_ARRAY"; build_one "$1" "$2"' _ {} "$per_build"
+fi
+
+# tests side by side, one core each
+printf '%s\n' "${tests[@]}" |
+  xargs -d '\n' -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
 
 passed=0
 failed=0
 known_failed=0
-
-is_known() {
-  [[ -f $known_list ]] && grep -Eq "^[[:space:]]*$1([[:space:]]|$)" "$known_list"
-}
-
-record() {
-  local id=$1 outcome=$2 detail=${3:-}
+for entry in "${tests[@]}"; do
+  id=${entry%%|*}
+  result=$out/results/${id//\//.}
+  IFS='|' read -r outcome detail <"$result"
   if [[ $outcome == pass ]]; then
     passed=$((passed + 1))
     echo "PASS $id"
-  elif is_known "$id"; then
+  elif [[ -f $known_list ]] && grep -Eq "^[[:space:]]*$id([[:space:]]|$)" "$known_list"; then
     failed=$((failed + 1))
     known_failed=$((known_failed + 1))
     echo "FAIL $id ($detail, known issue)"
@@ -31,65 +125,7 @@ record() {
     failed=$((failed + 1))
     echo "FAIL $id ($detail)"
   fi
-}
-
-build() {
-  local dir=$1 top=$2
-  shift 2
-  mkdir -p "$dir"
-  echo "building $top in $dir"
-  verilator "${sim_flags[@]}" --top-module "$top" -Mdir "$dir" -o "V$top" "$@" >"$dir/build.log" 2>&1
-}
-
-run() {
-  local id=$1 binary=$2 log=$3 status
-  shift 3
-  timeout "$limit" "$binary" "+verilator+seed+$seed" +verilator+rand+reset+2 "+seed=$seed" "$@" \
-    >"$log" 2>&1
-  status=$?
-  if ((status == 124)); then
-    record "$id" fail "timed out after $limit s, $log"
-  elif ((status != 0)); then
-    record "$id" fail "exit status $status, $log"
-  elif grep -Eq '%Error|%Fatal|TEST FAILED' "$log"; then
-    record "$id" fail "error reported in $log"
-  elif ! grep -q '^TEST PASSED' "$log"; then
-    record "$id" fail "no TEST PASSED line in $log"
-  else
-    record "$id" pass
-  fi
-  grep '^FIGURE' "$log" | sed "s|^|  $id: |"
-  return 0
-}
-
-# unit testbenches
-for test in ${UNIT_TESTS:-}; do
-  dir=$out/unit/$test
-  if build "$dir" "$test" -f dv/unit/unit.f; then
-    run "unit/$test" "$dir/V$test" "$dir/run.log"
-  else
-    record "unit/$test" fail "build failed, $dir/build.log"
-  fi
-done
-
-# top-level tests, one testbench build per build of the design
-for build_name in ${BUILDS:?}; do
-  list=TESTS_$build_name
-  tests=${!list:-}
-  if [[ -z ${tests//[[:space:]]/} ]]; then
-    record "$build_name" fail "no tests listed for this build in dv/tests.mk"
-    continue
-  fi
-  dir=$out/$build_name
-  if build "$dir" tb_top -f "dv/sim_$build_name.f"; then
-    for test in $tests; do
-      run "$build_name/$test" "$dir/Vtb_top" "$dir/$test.log" "+test=$test"
-    done
-  else
-    for test in $tests; do
-      record "$build_name/$test" fail "build failed, $dir/build.log"
-    done
-  fi
+  tail -n +2 "$result"
 done
 
 # known issues still run and print FAIL, but are reported apart from the count below

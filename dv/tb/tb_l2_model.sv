@@ -31,6 +31,7 @@ module tb_l2_model
     output byte_mask_t wr_mask_o,
     output line_data_t wr_data_o,
     output logic       wr_remote_o,
+    output logic       wr_failed_o,
 
     output logic       rd_valid_o,
     output line_addr_t rd_line_o,
@@ -506,7 +507,15 @@ module tb_l2_model
       LINK_WRITE, LINK_REDUCE: begin
         error = chance(ack_error_permille);
         if (error) begin
+          // the failed write is reported with its data so the checker can drop it
           ack_errors_injected++;
+          wr_valid_o  <= 1'b1;
+          wr_line_o   <= entry.line;
+          wr_mask_o   <= entry.mask;
+          wr_data_o   <= entry.data;
+          wr_remote_o <= 1'b0;
+          wr_failed_o <= 1'b1;
+          used_write = 1'b1;
         end else begin
           old = peek(entry.line);
           if (entry.kind == LINK_WRITE) begin
@@ -731,11 +740,13 @@ module tb_l2_model
       link_wd_credit_o  <= 1'b0;
       wr_valid_o        <= 1'b0;
       wr_remote_o       <= 1'b0;
+      wr_failed_o       <= 1'b0;
       rd_valid_o        <= 1'b0;
     end else begin
       cycle++;
       wr_valid_o  <= 1'b0;
       wr_remote_o <= 1'b0;
+      wr_failed_o <= 1'b0;
       rd_valid_o  <= 1'b0;
 
       if (link_rsp_credit_i) begin

@@ -34,6 +34,7 @@ module tb_ref_model
     input byte_mask_t  wr_mask_i,
     input line_data_t  wr_data_i,
     input logic        wr_remote_i,
+    input logic        wr_failed_i,
     input int unsigned l2_errors_i
 );
 
@@ -42,7 +43,8 @@ module tb_ref_model
   typedef enum logic [1:0] {
     VER_INIT   = 2'd0,
     VER_LOCAL  = 2'd1,
-    VER_REMOTE = 2'd2
+    VER_REMOTE = 2'd2,
+    VER_DEAD   = 2'd3
   } ver_kind_e;
 
   // one value of one byte; t_l2 is the cycle it reached L2 (-1 while only in the L1)
@@ -79,8 +81,15 @@ module tb_ref_model
     int         remaining;
   } store_t;
 
+  typedef struct packed {
+    longint     seq;
+    logic [5:0] wave;
+  } sys_rel_t;
+
   typedef load_t load_q_t[$];
   typedef sync_t sync_q_t[$];
+  typedef link_tag_t tag_q_t[$];
+  typedef longint seq_q_t[$];
 
   // byte histories, keyed by line * LineBytes + byte, in coherence order
   version_q_t history[longint];
@@ -130,6 +139,36 @@ module tb_ref_model
   bit sys_rel_tag[link_tag_t];
   int unsigned l2_errors_seen;
 
+  // Stores that L2 never performed (acknowledged with an error, or lost in a reset). A load
+  // accepted at or after dead_after[seq] must not return their bytes; a release of the wave
+  // accepted after such a store completes with the error flag.
+  longint dead_after[longint];
+  bit failed_for_release[WaveSlots][longint];
+  longint shared_error_until[WaveSlots];
+  longint shared_error_from[WaveSlots];
+  seq_q_t failed_on_tag[link_tag_t];
+  int unsigned dead_grace;
+  longint reset_cycle;
+
+  // load errors must follow an error data response for their line when strict_load_errors is set
+  line_addr_t read_tag_line[link_tag_t];
+  longint error_fill_at[line_addr_t];
+  bit strict_load_errors;
+
+  // traffic for the event counters: legal loads, and every completion on the two lanes
+  longint loads_legal;
+  longint acq_completed;
+  longint rel_completed;
+
+  // system release order: write tags per line in link order, and the tags each store still
+  // waits on for its acknowledgement
+  sys_rel_t sys_rel_wait[$];
+  tag_q_t line_write_tags[line_addr_t];
+  bit store_unacked[longint][link_tag_t];
+  logic [5:0] store_wave[longint];
+  seq_q_t tag_stores[link_tag_t];
+  bit ack_errors_seen;
+
   logic rsp_hold_q;
   rsp_t rsp_held_q;
   logic acq_hold_q;
@@ -161,8 +200,16 @@ module tb_ref_model
     check_acq_latency = 1;
     acq_ready_low = 0;
     l2_errors_seen = 0;
+    ack_errors_seen = 0;
+    dead_grace = 16;
+    reset_cycle = 1;
+    strict_load_errors = 0;
+    loads_legal = 0;
+    acq_completed = 0;
+    rel_completed = 0;
     for (int w = 0; w < WaveSlots; w++) begin
       last_acq[w] = -1;
+      shared_error_until[w] = -1;
       acq_done[w] = 0;
       rel_done[w] = 0;
     end
@@ -244,7 +291,10 @@ module tb_ref_model
   // newest value of a byte in coherence order
   function automatic logic [7:0] newest(line_addr_t line, int unsigned b);
     longint k = key(line, b);
-    return history[k][history[k].size()-1].value;
+    for (int i = history[k].size() - 1; i > 0; i--) begin
+      if (history[k][i].kind != VER_DEAD) return history[k][i].value;
+    end
+    return history[k][0].value;
   endfunction
 
   function automatic line_data_t model_line(line_addr_t line);
@@ -326,9 +376,15 @@ module tb_ref_model
   // a write performed by L2
   function automatic void l2_write(line_addr_t line, byte_mask_t mask, line_data_t data,
                                    bit remote);
+    link_tag_t tag;
+    bit has_tag = 0;
     if (!line_known.exists(line)) begin
       fail($sformatf("L2 performed a write to line %h that no request touched", line));
       return;
+    end
+    if (!remote && line_write_tags.exists(line) && line_write_tags[line].size() != 0) begin
+      tag = line_write_tags[line].pop_front();
+      has_tag = 1;
     end
     for (int unsigned b = 0; b < LineBytes; b++) begin
       longint k;
@@ -371,6 +427,7 @@ module tb_ref_model
           version_t v = history[k][i];
           v.t_l2 = cycle;
           history[k][i] = v;
+          if (has_tag && v.kind == VER_LOCAL) wait_ack(v.seq, v.wave, tag);
           performed(v.seq);
         end
         first_pending[k] = match + 1;
@@ -378,11 +435,200 @@ module tb_ref_model
     end
   endfunction
 
+  // a write that L2 acknowledged with an error: the pending versions it carried die
+  function automatic void l2_write_failed(line_addr_t line, byte_mask_t mask, line_data_t data);
+    link_tag_t tag;
+    bit has_tag = 0;
+    bit on_tag[longint];
+    if (!line_known.exists(line)) begin
+      fail($sformatf("L2 failed a write to line %h that no request touched", line));
+      return;
+    end
+    if (line_write_tags.exists(line) && line_write_tags[line].size() != 0) begin
+      tag = line_write_tags[line].pop_front();
+      has_tag = 1;
+    end
+    for (int unsigned b = 0; b < LineBytes; b++) begin
+      longint k;
+      int unsigned fp;
+      int match = -1;
+      if (!mask[b]) continue;
+      k  = key(line, b);
+      fp = first_pending[k];
+      for (int i = history[k].size() - 1; i >= int'(fp); i--) begin
+        if (history[k][i].kind == VER_LOCAL && history[k][i].value == byte_of(data, b)) begin
+          match = i;
+          break;
+        end
+      end
+      if (match < 0) begin
+        fail($sformatf(
+             "failed L2 write of line %h byte %0d value %h matches no pending accepted store",
+             line,
+             b,
+             byte_of(
+                 data, b
+             )
+             ));
+        continue;
+      end
+      for (int i = fp; i <= match; i++) begin
+        version_t v = history[k][i];
+        if (v.kind != VER_LOCAL) continue;
+        v.kind = VER_DEAD;
+        history[k][i] = v;
+        if (!dead_after.exists(v.seq)) dead_after[v.seq] = 64'h7fff_ffff_ffff_ffff;
+        failed_for_release[v.wave][v.seq] = 1;
+        if (has_tag && !on_tag.exists(v.seq)) begin
+          on_tag[v.seq] = 1;
+          failed_on_tag[tag].push_back(v.seq);
+        end
+        performed(v.seq);
+      end
+      first_pending[k] = match + 1;
+    end
+  endfunction
+
+  // the error acknowledgement reached the L1, which then invalidates the line
+  function automatic void failed_write_acked(link_tag_t tag);
+    if (!failed_on_tag.exists(tag)) return;
+    foreach (failed_on_tag[tag][i]) dead_after[failed_on_tag[tag][i]] = cycle + dead_grace;
+    failed_on_tag.delete(tag);
+  endfunction
+
+  // Reset discards every operation in flight. A store L2 had not performed by then is lost, and
+  // L2's memory decides which pending versions it holds: the test calls settle_line for every
+  // line while the block is still in reset.
+  function automatic void forget_in_flight();
+    for (int w = 0; w < WaveSlots; w++) begin
+      load_q[w].delete();
+      acq_q[w].delete();
+      rel_q[w].delete();
+      last_acq[w] = -1;
+      unperformed[w].delete();
+      failed_for_release[w].delete();
+      shared_error_until[w] = -1;
+    end
+    stores.delete();
+    failed_on_tag.delete();
+    sys_rel_tag.delete();
+    read_tag_line.delete();
+    reset_cycle = cycle + 1;
+    foreach (dead_after[s]) if (dead_after[s] > reset_cycle) dead_after[s] = reset_cycle;
+    last_progress = cycle;
+    sys_acq_msgs = 0;
+    sys_acq_legal = 0;
+    sys_rel_msgs = 0;
+    sys_rel_legal = 0;
+    sys_rel_acks = 0;
+    sys_rel_done = 0;
+    rsp_beats = 0;
+    rsp_credits_returned = 0;
+    loads_legal = 0;
+    acq_completed = 0;
+    rel_completed = 0;
+  endfunction
+
+  function automatic void settle_line(line_addr_t line, line_data_t l2_data);
+    if (!line_known.exists(line)) return;
+    for (int unsigned b = 0; b < LineBytes; b++) begin
+      longint k = key(line, b);
+      int unsigned fp = first_pending[k];
+      int match = int'(fp) - 1;
+      for (int i = history[k].size() - 1; i >= int'(fp); i--) begin
+        if (history[k][i].kind == VER_LOCAL && history[k][i].value == byte_of(l2_data, b)) begin
+          match = i;
+          break;
+        end
+      end
+      for (int i = fp; i < history[k].size(); i++) begin
+        version_t v = history[k][i];
+        if (v.kind != VER_LOCAL) continue;
+        if (i <= match) begin
+          v.t_l2 = cycle;
+        end else begin
+          v.kind = VER_DEAD;
+          dead_after[v.seq] = reset_cycle;
+        end
+        history[k][i] = v;
+      end
+      first_pending[k] = history[k].size();
+    end
+  endfunction
+
+  function automatic void wait_ack(longint store_seq, logic [5:0] wave, link_tag_t tag);
+    if (store_unacked.exists(store_seq) && store_unacked[store_seq].exists(tag)) return;
+    store_unacked[store_seq][tag] = 1;
+    store_wave[store_seq] = wave;
+    tag_stores[tag].push_back(store_seq);
+  endfunction
+
+  function automatic void write_acked(link_tag_t tag, bit error);
+    if (error) ack_errors_seen = 1;
+    if (!tag_stores.exists(tag)) return;
+    foreach (tag_stores[tag][i]) begin
+      longint s = tag_stores[tag][i];
+      if (!store_unacked.exists(s)) continue;
+      store_unacked[s].delete(tag);
+      if (store_unacked[s].num() == 0) begin
+        store_unacked.delete(s);
+        store_wave.delete(s);
+      end
+    end
+    tag_stores.delete(tag);
+  endfunction
+
+  // every store of the wave accepted before seq performed and, unless an acknowledgement
+  // error made the tag bookkeeping unreliable, acknowledged
+  function automatic bit writes_acked_before(logic [5:0] wave, longint rel_seq);
+    foreach (unperformed[wave][s]) begin
+      if (s < rel_seq) return 0;
+      break;
+    end
+    if (ack_errors_seen) return 1;
+    foreach (store_unacked[s]) begin
+      if (s >= rel_seq) break;
+      if (store_wave[s] == wave) return 0;
+    end
+    return 1;
+  endfunction
+
+  // DR-5: a SYS_REL message leaves only after the acknowledgements of its wave's earlier writes
+  function automatic void on_sys_rel_msg();
+    int pick = -1;
+    foreach (sys_rel_wait[i]) begin
+      if (writes_acked_before(sys_rel_wait[i].wave, sys_rel_wait[i].seq)) begin
+        pick = i;
+        break;
+      end
+    end
+    if (sys_rel_wait.size() == 0) begin
+      fail("SYS_REL message with no system release outstanding");
+    end else if (pick < 0) begin
+      fail($sformatf(
+           "SYS_REL message sent before the writes of wave %0d (release seq %0d) were acknowledged",
+           sys_rel_wait[0].wave,
+           sys_rel_wait[0].seq
+           ));
+      void'(sys_rel_wait.pop_front());
+    end else begin
+      sys_rel_wait.delete(pick);
+    end
+  endfunction
+
+  function automatic void reset_sys_rel_check();
+    sys_rel_wait.delete();
+    line_write_tags.delete();
+    store_unacked.delete();
+    store_wave.delete();
+    tag_stores.delete();
+  endfunction
+
   // acquire bound: the acquire has taken effect once its completion is offered, and at the
   // latest AcqLatency cycles after its handshake
   function automatic longint acq_bound(longint acq_seq);
     longint bound;
-    if (acq_seq < 0) return 1;
+    if (acq_seq < 0) return reset_cycle;
     bound = acq_accept[acq_seq] + AcqLatency;
     if (acq_first_valid.exists(acq_seq) && acq_first_valid[acq_seq] < bound) begin
       bound = acq_first_valid[acq_seq];
@@ -407,6 +653,7 @@ module tb_ref_model
         end
         for (int i = lower; i < history[k].size(); i++) begin
           version_t v = history[k][i];
+          if (v.kind == VER_DEAD && ld.t_acc >= dead_after[v.seq]) continue;
           if (v.t_vis <= cycle) begin
             if (v.value == got) ok = 1;
             allowed = {allowed, $sformatf(" %h", v.value)};
@@ -448,6 +695,7 @@ module tb_ref_model
           system: r.scope == SCOPE_SYS
       };
       load_q[r.wave].push_back(ld);
+      if (!bad && r.op == OP_LOAD) loads_legal++;
       if (!bad && !line_known.exists(r.line)) begin
         fail($sformatf("load of line %h that the testbench never initialised", r.line));
       end
@@ -460,7 +708,10 @@ module tb_ref_model
       end
     end else if (r.op == OP_RELEASE) begin
       rel_q[r.wave].push_back('{seq: seq, t_acc: cycle, illegal: bad, scope: r.scope});
-      if (!bad && r.scope == SCOPE_SYS) sys_rel_legal++;
+      if (!bad && r.scope == SCOPE_SYS) begin
+        sys_rel_legal++;
+        sys_rel_wait.push_back('{seq: seq, wave: r.wave});
+      end
     end else if (r.op == OP_STORE && !bad) begin
       accept_store(r);
     end
@@ -497,7 +748,15 @@ module tb_ref_model
       if (!r.error)
         fail($sformatf("illegal load seq %0d wave %0d returned without error", ld.seq, r.wave));
     end else if (r.error) begin
-      if (!allow_load_error) begin
+      if (strict_load_errors && !(error_fill_at.exists(ld.line) &&
+                                  error_fill_at[ld.line] + 200 >= ld.t_acc)) begin
+        fail($sformatf(
+             "load seq %0d wave %0d line %h returned an error with no error fill of its line",
+             ld.seq,
+             r.wave,
+             ld.line
+             ));
+      end else if (!allow_load_error) begin
         fail($sformatf("load seq %0d wave %0d line %h returned an error", ld.seq, r.wave, ld.line));
       end
     end else begin
@@ -529,6 +788,7 @@ module tb_ref_model
     if (acq_q[c.wave].size() == 0) return;
     a = acq_q[c.wave].pop_front();
     acq_done[c.wave]++;
+    acq_completed++;
     if (c.error != a.illegal) begin
       fail($sformatf(
            "acquire seq %0d wave %0d completed with error %0d, expected %0d",
@@ -570,10 +830,37 @@ module tb_ref_model
     if (rel_q[c.wave].size() == 0) return;
     rl = rel_q[c.wave].pop_front();
     rel_done[c.wave]++;
+    rel_completed++;
     if (rl.illegal && !c.error) begin
       fail($sformatf("illegal release seq %0d wave %0d completed without error", rl.seq, c.wave));
-    end else if (!rl.illegal && c.error && !allow_rel_error) begin
-      fail($sformatf("release seq %0d wave %0d completed with error", rl.seq, c.wave));
+    end else if (!rl.illegal) begin
+      // The error of a failed store goes to the first release of the wave to complete after
+      // it, which may be one accepted before the store if that release was still queued. A
+      // release queued behind the one that reports it may report it too.
+      bit error_due = 0;
+      bit unreported = failed_for_release[c.wave].num() != 0;
+      bit error_shared = shared_error_until[c.wave] >= rl.t_acc &&
+          rl.seq > shared_error_from[c.wave];
+      foreach (failed_for_release[c.wave][s]) begin
+        if (s < rl.seq) error_due = 1;
+      end
+      if (c.error && unreported) begin
+        foreach (failed_for_release[c.wave][s]) begin
+          shared_error_from[c.wave] = s;
+          break;
+        end
+        shared_error_until[c.wave] = cycle;
+        failed_for_release[c.wave].delete();
+      end else if (error_due && !c.error) begin
+        fail($sformatf(
+             "release seq %0d wave %0d completed without error after a failed write of the wave",
+             rl.seq,
+             c.wave
+             ));
+        failed_for_release[c.wave].delete();
+      end else if (!unreported && !error_shared && c.error && !allow_rel_error) begin
+        fail($sformatf("release seq %0d wave %0d completed with error", rl.seq, c.wave));
+      end
     end
   endfunction
 
@@ -588,7 +875,13 @@ module tb_ref_model
         LINK_SYS_REL: begin
           sys_rel_msgs++;
           sys_rel_tag[link_req_i.tag] = 1;
+          on_sys_rel_msg();
         end
+        LINK_READ: read_tag_line[link_req_i.tag] = link_req_i.line;
+        default: ;
+      endcase
+      case (link_req_i.kind)
+        LINK_WRITE, LINK_REDUCE, LINK_ATOMIC: line_write_tags[link_req_i.line].push_back(link_req_i.tag);
         default: ;
       endcase
     end
@@ -597,6 +890,12 @@ module tb_ref_model
     if (rsp_credits_returned > rsp_beats)
       fail("more response credits returned than beats received");
     if (link_rsp_valid_i) begin
+      if (link_rsp_i.kind == LINK_RSP_ACK) write_acked(link_rsp_i.tag, link_rsp_i.error);
+      if (link_rsp_i.kind == LINK_RSP_ACK && link_rsp_i.error) failed_write_acked(link_rsp_i.tag);
+      if (link_rsp_i.kind == LINK_RSP_DATA && link_rsp_i.error &&
+          read_tag_line.exists(link_rsp_i.tag)) begin
+        error_fill_at[read_tag_line[link_rsp_i.tag]] = cycle;
+      end
       if (link_rsp_i.kind == LINK_RSP_DATA) rsp_data_beats++;
       else if (sys_rel_tag.exists(link_rsp_i.tag)) begin
         sys_rel_tag.delete(link_rsp_i.tag);
@@ -632,12 +931,16 @@ module tb_ref_model
   // event order within a cycle: L2 effects, front side, then the outputs
   always @(posedge clk_i) begin
     if (!rst_ni) begin
-      if (req_ready_i || rsp_valid_i || acq_cpl_valid_i || rel_cpl_valid_i || link_req_valid_i) begin
+      reset_sys_rel_check();
+      forget_in_flight();
+      if (req_ready_i || rsp_valid_i || acq_cpl_valid_i || rel_cpl_valid_i || link_req_valid_i ||
+          link_rsp_credit_i) begin
         fail("a port is active during reset");
       end
     end else begin
       cycle++;
-      if (wr_valid_i) l2_write(wr_line_i, wr_mask_i, wr_data_i, wr_remote_i);
+      if (wr_valid_i && wr_failed_i) l2_write_failed(wr_line_i, wr_mask_i, wr_data_i);
+      else if (wr_valid_i) l2_write(wr_line_i, wr_mask_i, wr_data_i, wr_remote_i);
       on_link();
       if (!acq_cpl_ready_i) acq_ready_low = cycle;
       if (req_valid_i && req_ready_i) on_request(req_i);

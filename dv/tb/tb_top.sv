@@ -1,12 +1,16 @@
-module tb_top;
+module tb_top
   import al1_pkg::*;
+#(
+    // swept values, overridden with -G at build time
+    parameter int unsigned CacheBytes = al1_cfg_pkg::CacheBytes,
+    parameter int unsigned Ways = al1_cfg_pkg::Ways,
+    parameter int unsigned Mshrs = al1_cfg_pkg::Mshrs,
+    parameter int unsigned Waves = al1_cfg_pkg::Waves,
+    parameter int unsigned EpochW = al1_cfg_pkg::EpochW
+);
 
   timeunit 1ns; timeprecision 1ps;
 
-  localparam int unsigned CacheBytes = al1_cfg_pkg::CacheBytes;
-  localparam int unsigned Ways = al1_cfg_pkg::Ways;
-  localparam int unsigned Mshrs = al1_cfg_pkg::Mshrs;
-  localparam int unsigned Waves = al1_cfg_pkg::Waves;
   localparam int unsigned LinkBytes = al1_cfg_pkg::LinkBytes;
   localparam int unsigned RspLines = al1_cfg_pkg::RspLines;
   localparam int unsigned ReqCredits = al1_cfg_pkg::ReqCredits;
@@ -67,6 +71,7 @@ module tb_top;
   byte_mask_t l2_wr_mask;
   line_data_t l2_wr_data;
   logic l2_wr_remote;
+  logic l2_wr_failed;
   logic l2_rd_valid;
   line_addr_t l2_rd_line;
   line_data_t l2_rd_data;
@@ -76,7 +81,16 @@ module tb_top;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
-  al1_top u_dut (
+  // return buffers follow the MSHR count as in the build packages
+  al1_top #(
+      .CacheBytes(CacheBytes),
+      .Ways(Ways),
+      .Mshrs(Mshrs),
+      .Waves(Waves),
+      .EpochW(EpochW),
+      .RetSlots(Mshrs + al1_cfg_pkg::RetSlots - al1_cfg_pkg::Mshrs),
+      .RetEntries(Mshrs + al1_cfg_pkg::RetEntries - al1_cfg_pkg::Mshrs)
+  ) u_dut (
       .clk_i(clk),
       .rst_ni(rst_n),
       .req_valid_i(req_valid),
@@ -114,9 +128,14 @@ module tb_top;
       .irq_o(irq)
   );
 
+  // a test may keep the coalescer out of reset to offer requests while the block is in reset
+  bit coal_hold = 1'b0;
+  logic coal_rst_n;
+  assign coal_rst_n = rst_n | coal_hold;
+
   tb_coalescer u_coal (
       .clk_i(clk),
-      .rst_ni(rst_n),
+      .rst_ni(coal_rst_n),
       .req_valid_o(req_valid),
       .req_ready_i(req_ready),
       .req_o(req),
@@ -150,6 +169,7 @@ module tb_top;
       .wr_mask_o(l2_wr_mask),
       .wr_data_o(l2_wr_data),
       .wr_remote_o(l2_wr_remote),
+      .wr_failed_o(l2_wr_failed),
       .rd_valid_o(l2_rd_valid),
       .rd_line_o(l2_rd_line),
       .rd_data_o(l2_rd_data),
@@ -183,6 +203,7 @@ module tb_top;
       .wr_mask_i(l2_wr_mask),
       .wr_data_i(l2_wr_data),
       .wr_remote_i(l2_wr_remote),
+      .wr_failed_i(l2_wr_failed),
       .l2_errors_i(l2_errors)
   );
 
