@@ -246,7 +246,8 @@ The following rules hold at the ports and are what the reference model checks.
   response is sent.
 * Stores accepted by the L1 are visible to every wave of the L1 that issues a load after them. A
   wave always sees its own earlier stores.
-* A system-scope load always reads the L2.
+* A system-scope load always reads the L2. Its miss counts as a miss tagged with the current
+  epoch, so the next acquire advances the epoch.
 * No release completes before every store of its wave that was accepted before the release has
   been performed by the L2.
 * Every store is performed by the L2 exactly once.
@@ -392,7 +393,11 @@ sticky error status with its cause and line, and raises ``irq_o`` when the inter
 
 A data response with the error flag returns the error flag to every load waiting for the line and
 installs nothing. An acknowledgement with the error flag means the write was not performed. The
-L1 invalidates the line and the wave's next release completes with the error flag. A beat with an
+L1 invalidates the line through an internal operation, so a load accepted within 16 cycles of the
+acknowledgement may still return the bytes of the failed write, and later loads read the L2. The
+first release of each wave that took part in the write to complete after the acknowledgement
+carries the error flag. A release of that wave that is queued behind it may carry the flag as
+well. A beat with an
 unknown tag or beyond the granted credits sets the sticky error status, and a line that lost a beat
 completes with the error flag to every waiting load.
 

@@ -293,6 +293,11 @@ changes by at most one per cycle, except ``CNT_LANES``, which adds the number of
 merged in that cycle. A read returns the count of the events reported before the cycle of its
 access phase.
 
+``CNT_HIT`` and ``CNT_MISS`` count legal loads only, so an illegal load is neither a hit nor a
+miss. ``CNT_MERGE`` counts misses that joined an open MSHR, and every other miss sends a read.
+``CNT_ACQUIRE`` and ``CNT_RELEASE`` count every completion sent on their lanes, illegal ones
+included. ``CNT_SWEEP`` counts sweeper visits that took a pipeline slot.
+
 Reset
 -----
 
