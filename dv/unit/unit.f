@@ -1,7 +1,9 @@
 +incdir+rtl
+rtl/al1_pkg.sv
 rtl/ram/al1_ram_1r1w.sv
 rtl/ram/al1_ram_sp.sv
 rtl/al1_fifo.sv
+rtl/al1_rsp_buf.sv
 dv/macros/fakeram7_256x256.sv
 dv/macros/fakeram7_64x256.sv
 dv/macros/fakeregfile_64x64.sv
@@ -10,3 +12,5 @@ dv/unit/tb_al1_ram_case.sv
 dv/unit/tb_al1_ram.sv
 dv/unit/tb_al1_fifo_case.sv
 dv/unit/tb_al1_fifo.sv
+dv/unit/tb_al1_rsp_buf_case.sv
+dv/unit/tb_al1_rsp_buf.sv
