@@ -278,6 +278,8 @@ task automatic test_dr7_release_pair();
     void'(send_store(w, y, lane_bytes(32'h0000_f0f0)));
     if (variant >= 4) void'(send_store(epoch_wave(w + 1), y, lane_bytes(32'h0f00_0000)));
     void'(send_release(w, variant % 4 == 2 ? SCOPE_SYS : SCOPE_DEV));
+    // a store behind the deferred release opens an entry that only its phase flip closes
+    void'(send_store(w, fresh_line()));
     start = u_ref.cycle;
     while (u_ref.rel_done[w] < count_before + 2 && u_ref.cycle - start < 1200) @(posedge clk);
     if (u_ref.rel_done[w] < count_before + 2) begin
