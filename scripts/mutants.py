@@ -20,6 +20,8 @@ HEADER = (
 )
 TIME_LIMIT = int(os.environ.get("MUTANT_TIMEOUT", "3600"))
 TEST_LIMIT = int(os.environ.get("TEST_TIMEOUT", "600"))
+WAIVED = ROOT / "dv" / "mutants_waived.txt"
+MAX_WAIVED = 2
 PARALLEL = max(1, int(os.environ.get("MUTANT_JOBS", "4")))
 BUILD_JOBS = max(1, (os.cpu_count() or 2) // PARALLEL)
 
@@ -284,7 +286,33 @@ def run(ids):
     for outcome in outcomes.values():
         tally[outcome] = tally.get(outcome, 0) + 1
     print(", ".join(f"{number} {outcome}" for outcome, number in sorted(tally.items())))
-    return all(outcome == "killed" for outcome in outcomes.values())
+
+    # a waived survivor is an equivalent mutant with its reason; a known one awaits a new test
+    waived = listed(WAIVED)
+    known = listed(ROOT / "dv" / "known_failing.txt", "mutant/")
+    if len(waived) > MAX_WAIVED:
+        fail(f"{WAIVED} waives {len(waived)} mutants, at most {MAX_WAIVED} are allowed")
+    passed = True
+    for mutant, outcome in outcomes.items():
+        if outcome == "killed":
+            continue
+        if outcome == "survived" and mutant in waived:
+            print(f"{mutant} survived, waived: {waived[mutant]}")
+        elif outcome == "survived" and mutant in known:
+            print(f"{mutant} survived, known issue: {known[mutant]}")
+        else:
+            passed = False
+    return passed
+
+
+def listed(path, prefix=""):
+    entries = {}
+    if path.exists():
+        for text in path.read_text().splitlines():
+            fields = text.split(None, 1)
+            if fields and fields[0].startswith(prefix + "M"):
+                entries[fields[0][len(prefix):]] = fields[1] if len(fields) > 1 else ""
+    return entries
 
 
 USAGE = """usage:

@@ -95,7 +95,7 @@ mkdir -p "$out/results"
 # builds side by side, sharing the cores
 count=${#builds[@]}
 if ((count > 0)); then
-  parallel=$((count < 4 ? count : 4))
+  parallel=$((count < 3 ? count : 3))
   per_build=$((jobs / parallel > 0 ? jobs / parallel : 1))
   echo "building $count testbenches, $parallel at a time"
   printf '%s\n' "${builds[@]}" |
