@@ -3,6 +3,7 @@ rtl/al1_pkg.sv
 rtl/ram/al1_ram_1r1w.sv
 rtl/ram/al1_ram_sp.sv
 rtl/al1_fifo.sv
+rtl/al1_rsp_buf.sv
 dv/macros/fakeram7_256x256.sv
 dv/macros/fakeram7_64x256.sv
 dv/macros/fakeregfile_64x64.sv
@@ -17,3 +18,5 @@ dv/unit/tb_al1_atomic_pkg.sv
 dv/unit/tb_al1_atomic_alu.sv
 dv/unit/tb_al1_atomic_case.sv
 dv/unit/tb_al1_atomic.sv
+dv/unit/tb_al1_rsp_buf_case.sv
+dv/unit/tb_al1_rsp_buf.sv
