@@ -3,9 +3,10 @@ Register reference
 
 The register block is an APB3 completer on the block clock. It has a 12-bit byte address and
 32-bit registers on word boundaries. Address bits 1 and 0 are ignored. Every access completes in
-its access phase (``apb_pready_o`` is always 1). An access to an address that holds no register
-completes with ``apb_pslverr_o`` set, reads zero and changes nothing. Writes to read-only
-registers and to read-only fields are ignored without an error. Reserved bits read as zero.
+its access phase. ``apb_pready_o`` is 1 outside reset and 0 while ``rst_ni`` is low, so no access
+completes in reset. An access to an address that holds no register completes with
+``apb_pslverr_o`` set, reads zero and changes nothing. Writes to read-only registers and to
+read-only fields are ignored without an error. Reserved bits read as zero.
 
 The register offsets and field masks are also given in the C header ``include/al1_regs.h``.
 
@@ -220,7 +221,7 @@ codes are listed below. Bit 0 and bits 31:12 are reserved.
      - A front-side request whose wave slot is at or above the build's wave count.
    * - 7
      - ``UNSUPPORTED``
-     - An atomic, while the atomic unit is not built.
+     - Reserved. It is never set.
    * - 8
      - ``LINK_DATA``
      - A data response beat from L2 with the error flag.
@@ -302,4 +303,4 @@ Reset
 -----
 
 Reset clears the control fields to the values in the tables above, every status bit, the recorded
-error and every counter. While reset is asserted, writes have no effect.
+error and every counter. While reset is asserted, no access completes and writes have no effect.

@@ -156,7 +156,8 @@ module al1_regs
   end
 
   assign apb_prdata_o  = read ? rdata : '0;
-  assign apb_pready_o  = 1'b1;
+  // no transfer completes while the block is in reset
+  assign apb_pready_o  = rst_ni;
   assign apb_pslverr_o = access && !mapped;
 
   // control register
