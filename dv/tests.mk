@@ -1,5 +1,5 @@
 TOP_TESTS := smoke random_mix random_mix_wide dr1_store_fill dr2_pairs dr3_release dr10_illegal \
-  leader_wave evict_race evict_race_timed sys_release_order overcredit stream_miss hit_stream acquire_latency
+  leader_wave evict_race evict_race_timed sys_release_order rel_lane_stall overcredit stream_miss hit_stream acquire_latency
 
 include dv/tests_epoch.mk dv/tests_regs.mk dv/tests_atomic.mk
 

@@ -92,10 +92,11 @@ export SIM_FLAGS_ARRAY=${SIM_FLAGS:-}
 rm -rf "$out/results"
 mkdir -p "$out/results"
 
-# builds side by side, sharing the cores
+# builds side by side, sharing the cores; the testbench build of one design takes several
+# gigabytes while compiling, so two at a time keeps within the memory of a small machine
 count=${#builds[@]}
 if ((count > 0)); then
-  parallel=$((count < 3 ? count : 3))
+  parallel=$((count < 2 ? count : 2))
   per_build=$((jobs / parallel > 0 ? jobs / parallel : 1))
   echo "building $count testbenches, $parallel at a time"
   printf '%s\n' "${builds[@]}" |

@@ -524,6 +524,21 @@ task automatic test_sys_release_order();
   end
 endtask
 
+// two releases of one wave with nothing to wait for complete while the release lane is held
+// not ready, so both completions must be kept, then sent in order
+task automatic test_rel_lane_stall();
+  for (int unsigned round = 0; round < 4; round++) begin
+    int unsigned w = round % Waves;
+    u_coal.set_backpressure(0, 0, 0, 1000);
+    void'(send_release(w, round % 2 == 0 ? SCOPE_DEV : SCOPE_WG));
+    void'(send_release(w, SCOPE_DEV));
+    if (round >= 2) void'(send_release(w, round == 3 ? SCOPE_SYS : SCOPE_DEV));
+    wait_cycles(24);
+    u_coal.set_backpressure(0, 0, 0, 0);
+    wait_quiet();
+  end
+endtask
+
 // a beat beyond the credits during a burst of misses, then clean bursts
 task automatic test_overcredit();
   int unsigned errors_before;
@@ -654,6 +669,7 @@ initial begin
     "leader_wave": test_leader_wave();
     "evict_race": test_evict_race();
     "evict_race_timed": test_evict_race_timed();
+    "rel_lane_stall": test_rel_lane_stall();
     "sys_release_order": test_sys_release_order();
     "overcredit": test_overcredit();
     "stream_miss": test_stream_miss();

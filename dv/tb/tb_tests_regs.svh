@@ -487,7 +487,7 @@ task automatic regs_test_illegal();
   localparam logic [ApbDataW-1:0] AmoAlign = 1 << ERR_AMO_ALIGN;
   localparam logic [ApbDataW-1:0] AmoMask = 1 << ERR_AMO_MASK;
   localparam logic [ApbDataW-1:0] BadWave = 1 << ERR_BAD_WAVE;
-  localparam logic [ApbDataW-1:0] Unsupported = 1 << ERR_UNSUPPORTED;
+  localparam logic [ApbDataW-1:0] AmoCauses = BadAmo | AmoAlign | AmoMask;
   int unsigned bad_waves[$];
   req_t r;
   logic [ApbDataW-1:0] data;
@@ -546,20 +546,21 @@ task automatic regs_test_illegal();
   // scope 3 and wave slots beyond the build for each legal op code
   for (int unsigned op = 0; op < 5; op++) begin
     regs_illegal_case(regs_bad(op_e'(op), 1, m, 1),
-                      op == OP_ATOMIC ? BadScope | Unsupported : BadScope, $sformatf(
+                      op == OP_ATOMIC ? BadScope | AmoCauses : BadScope, $sformatf(
                       "op %0d scope 3", op));
     foreach (bad_waves[i]) begin
       regs_illegal_case(regs_bad(op_e'(op), bad_waves[i], l, 0),
-                        op == OP_ATOMIC ? BadWave | Unsupported : BadWave, $sformatf(
+                        op == OP_ATOMIC ? BadWave | AmoCauses : BadWave, $sformatf(
                         "op %0d wave %0d", op, bad_waves[i]));
     end
   end
 
-  // atomics: every opcode, both widths, returning or not, legal and illegal masks
+  // illegal atomics: every opcode, both widths, returning or not, with the masks that make them
+  // illegal; legal ones are left to the atomic tests
   for (int unsigned amo = 0; amo < 16; amo++) begin
     for (int unsigned flags = 0; flags < 4; flags++) begin
       for (int unsigned shape = 0; shape < 3; shape++) begin
-        logic [ApbDataW-1:0] allowed = Unsupported;
+        logic [ApbDataW-1:0] allowed = '0;
         r = regs_bad(OP_ATOMIC, amo % Waves, (amo + shape) % 2 ? l : m, 0);
         r.amo = amo_e'(amo);
         r.amo_wide = flags[0];
@@ -585,12 +586,8 @@ task automatic regs_test_illegal();
             if (r.amo_wide) allowed |= AmoAlign;
           end
         endcase
-        if (amo < 8 && (shape == 0 || (shape == 2 && !r.amo_wide))) begin
-          regs_illegal_case(r, Unsupported, $sformatf("atomic %0d flags %0d", amo, flags));
-        end else begin
-          regs_illegal_case(r, allowed, $sformatf(
-                            "atomic %0d flags %0d shape %0d", amo, flags, shape));
-        end
+        if (amo < 8 && (shape == 0 || (shape == 2 && !r.amo_wide))) continue;
+        regs_illegal_case(r, allowed, $sformatf("atomic %0d flags %0d shape %0d", amo, flags, shape));
       end
     end
   end
