@@ -546,7 +546,8 @@ Errors and reset
 ----------------
 
 Stage A decodes the front-side error cause in this order: unknown operation, scope 3, wave slot
-at or above ``Waves``, atomic. An illegal request changes no state. An illegal load or returning
+at or above ``Waves``, then for atomics an opcode above 7, a mask that is not whole words and a
+64-bit mask that is not whole aligned pairs. An illegal request changes no state. An illegal load or returning
 atomic takes a return entry and comes back in order with the error flag and zero data. An illegal
 acquire or release completes on its lane with the error flag. Any other illegal request reports
 its cause and line to the register block at C, which sets the sticky status and raises ``irq_o``
@@ -598,12 +599,10 @@ Swept sizes with more sets move the tag arrays onto ``fakeregfile`` macros throu
 wrapper. The valid bits, pseudo-LRU trees, MSHRs, write-combining data and response buffer lines
 are flops in every build.
 
-Not built
----------
+Atomic unit
+-----------
 
-The atomic unit is not built. It comprises the in-place ALU for workgroup atomics, the reduction
-combining buffer with its ALU, and the forwarding of returning atomics. Every atomic is decoded as
-illegal with cause ``UNSUPPORTED``. A returning atomic comes back with the error flag, and a
-no-return atomic sets the error status. The ``CMB_TIMEOUT`` field can be written but has no effect,
-``CONFIG1.CMB_ENTRIES`` reports the build value of an absent buffer, and the counters ``CNT_LANES``
-and ``CNT_REDUCE`` stay at zero. The link kinds ``LINK_REDUCE`` and ``LINK_ATOMIC`` are never sent.
+The atomic unit (``rtl/al1_atomic.sv`` with the lane ALU in ``rtl/al1_amo_alu.sv``) holds the
+reduction combining buffer, the drain of its entries and the table of returning atomics by write
+tag. The in-place ALU of workgroup atomics runs in the data banks at E. Its paths, the combining
+rules and its ports are described in the atomic unit's reference.

@@ -55,7 +55,7 @@ Legality is decoded at A. An illegal atomic has no memory effect.
 
 A returning illegal atomic returns in order on the response port with the error flag, zero data and
 the lanes of its mask. A no-return illegal atomic sets the sticky error status with the cause and
-line. ``ERR_UNSUPPORTED`` is no longer raised. An atomic with an empty mask is legal and performs
+line. The cause ``ERR_UNSUPPORTED`` is never raised. An atomic with an empty mask is legal and performs
 nothing at L2 (its message carries an all-zero mask).
 
 Lane operation

@@ -23,114 +23,124 @@ fails without its fix unless the row says otherwise.
      - serious
      - Every write-type operation that meets an open MSHR of its line closes it at C. The fill
        still serves its older waiters but installs nothing.
-     - ``dr1_store_fill_inflight`` (stores). Reductions and atomics: not yet covered.
+     - ``dr1_store_fill`` (stores), ``atomic_dr1_fill`` (reduction and workgroup atomic)
    * - DR-2
      - Tag lookups at T are one operation stale. Two stores in a row open two entries, two misses
        allocate two MSHRs, a load right behind an acquire hits a line fetched before it, and a
        load merges into an MSHR freed that cycle by an error fill.
      - serious
      - One-deep commit record at C in every unit, and the acquire epoch read at C.
-     - ``dr2_pairs``, ``dr2_acquire_load``, ``dr2_store_merge``, ``dr2_error_fill_merge``
+     - ``dr2_pairs`` (every ordered pair of load, store, acquire and fill, acquire then load,
+       two stores in one message, error fill with a merge behind it)
    * - DR-3
      - A workgroup release flips the phase, so a later device release waits only on the new phase
        and completes while an earlier store is still unacknowledged.
      - serious
      - Workgroup releases behave as device releases (see SR-1), so both wait for their own older
        writes and a release behind a pending one is deferred.
-     - ``dr3_wg_release``
+     - ``dr3_release``
    * - DR-4
      - A workgroup atomic hit joins a write-combining entry, a release pushes the entry at once,
        and the link reads it before the ALU result is written.
      - serious
      - Data-pending bit on buffer entries from C to E. No send while it is set.
-     - not yet covered (atomic unit not built)
+     - ``atomic_dr4_release`` on both builds with an idle link, ``atomic_random``
    * - DR-5
      - A system release sends its message while its wave's writes still wait in the buffer. A
        system acquire that waited for its acknowledgement broke the four-cycle acquire latency.
      - serious
      - A system release drains its old phase before it sends its message. A system acquire
        completes at C and posts its message.
-     - ``sr4_release_order`` checks the order of completions. The L2-side order check: not yet
-       covered.
+     - ``dr5_sys_release`` (the reference model checks that the system-release message reaches
+       the L2 after the acknowledgements of every earlier write of its wave), ``sys_release_order``,
+       ``acquire_latency`` for system acquires
    * - DR-6
      - Keeping one entry per line, open or closed, forces a stall after A when an operation meets
        a closed entry whose data is still being sent.
      - moderate
      - At most one unpushed entry per line. Pushed entries leave the lookup.
-     - ``rand_mixed`` (stores to a small line pool). Hot counter: not yet covered.
+     - ``atomic_hot_release`` (hot counter with releases interleaved), ``atomic_store_reduce``
+       (store and reduction to one line back to back), ``random_mix``
    * - DR-7
      - A deferred release waits on a phase that holds a combining entry opened after it, and
        nothing closes that entry.
      - moderate
      - The deferred release's phase flip is an internal pipeline operation that closes every entry
        holding the wave.
-     - not yet covered
+     - ``dr7_release_pair`` (maximum timeouts, a store behind the deferred release, watchdog
+       bound)
    * - DR-8
      - A store updates resident line L and the L2 acknowledges it with an error. Another wave hits
        L and reads a value the L2 never held.
      - moderate
      - An error acknowledgement invalidates the line through an internal operation.
-     - not yet covered
+     - ``link_ack_error`` (directed and under random traffic)
    * - DR-9
      - Beats with unknown tags or beyond the credits are dropped without their credit, and a line
        that lost a beat never completes.
      - moderate
      - A line that lost a beat completes with the error flag. Credits follow SR-5.
-     - ``sr5_overcredit``. Unknown tags: not yet covered.
+     - ``link_unknown_tag`` and the unit test ``tb_al1_rsp_buf`` (unknown tags, over-credit
+       beats, credit balance). The top-level ``overcredit`` test cannot create the condition with
+       a legal L2 and is listed as a known issue.
    * - DR-10
      - An acquire or release with an illegal scope only sets the error status and never completes.
      - moderate
      - It completes at C with the error flag and changes nothing.
-     - ``dr10_illegal``
+     - ``dr10_illegal``, ``regs_illegal``, ``atomic_illegal``
    * - DR-11
      - At narrow epochs the urgent sweeper takes slots ahead of acquires, so acquire latency grows
        with the number of sets.
      - serious
      - The sweeper keeps one advance in reserve and, when behind, goes ahead of loads and stores
        only.
-     - not yet covered (sweeper not built)
+     - ``dr11_acquire_miss`` on both builds and on a 64 KB 2-way build at 4-bit epochs, with
+       acquire latency checked on every acquire and the epoch window asserted in the RTL
    * - DR-12
      - Thirty-two waves release together and one completion port delays an acquire by about 29
        cycles.
      - moderate
      - Separate acquire and release lanes.
-     - not yet covered
+     - ``dr12_release_burst``
    * - DR-13
      - Combining data in a RAM needs two reads and a write per cycle, and an accumulate at C leaves
        no time for a 64-bit add.
      - moderate
      - Per-entry registers, accumulate at E with a bypass.
-     - not yet covered (atomic unit not built)
+     - ``atomic_dr13_drain`` (one merge per cycle while an entry drains). The synthesis timing of
+       the combining path: not yet run on the design with the atomic unit.
    * - SR-1
      - A leader wave performs a device acquire and a workgroup release, and a second wave performs
        a workgroup acquire and hits a stale line. In the other direction a workgroup release leaves
        a store in the buffer that a remote unit then misses.
      - serious
      - Workgroup acquires and releases behave as device-scope ones.
-     - ``sr1_leader_wave``
+     - ``leader_wave`` (fails when a workgroup acquire leaves the epoch alone)
    * - SR-2
      - A load right behind a reduction to the same line cannot push the data-pending combining
        entry, so its read overtakes the reduction.
      - serious
      - C pushes the entry's descriptor while its data is pending. The link reads the data when it
        sends, after the bit has cleared.
-     - not yet covered (atomic unit not built)
+     - ``atomic_load_pending`` (a load to a word with a pending combined reduction, from the
+       same wave and another wave)
    * - SR-3
      - With a synchronous tag RAM, a tag write at C and a read at A in the same cycle leave the
        lookup stale by two operations, so a load of an evicted line hits the new line.
      - serious
      - The tag and epoch RAM wrapper returns data written in the same cycle (write-first bypass).
-     - ``sr3_evict_race``
+     - ``evict_race_timed`` (fails without the bypass), ``evict_race``
    * - SR-4
      - Deferred releases of one wave that complete together lose a completion, and a device
        release behind a system release completes first and is taken for it.
      - serious
      - A bounded per-wave release queue completes releases in request order. A release is held at
        the front side while its wave's queue is full.
-     - ``sr4_release_order``
+     - ``sys_release_order``
    * - SR-5
      - A beat beyond the granted credits is dropped but its credit is returned, so the L2 keeps an
        extra credit and every later burst overflows.
      - moderate
      - No credit is returned for a beat beyond the granted credits.
-     - ``sr5_overcredit``
+     - ``tb_al1_rsp_buf`` (unit test). The top-level ``overcredit`` test is a known issue, see
+       DR-9.

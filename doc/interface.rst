@@ -226,8 +226,14 @@ Release
    outstanding, and a fifth is held at the front side until the first completes.
 
 Atomic
-   The atomic unit is not built in this version. Every atomic request is treated as an illegal
-   request with cause ``ERR_UNSUPPORTED``.
+   Applies ``amo`` to every enabled lane: a word for a 32-bit atomic, an aligned 8-byte pair
+   for a 64-bit one (``amo_wide``). The operand of a lane is its bytes of ``data``. A returning
+   atomic (``amo_return``) returns the lane's old values on the response port, in order with the
+   wave's loads, with the lanes of its request. A no-return atomic completes silently, and a
+   release of the wave is its fence exactly as for a store. A workgroup-scope atomic on a line
+   that is resident and fresh for its wave is performed in the L1 and written through. Every other
+   atomic is performed by the L2, and no-return ones to one line may be combined into one
+   reduction message. The atomic unit's reference gives the paths in detail.
 
 Workgroup scope is treated as device scope for acquires and releases because synchronization
 inside a workgroup can pass through another wave. A leader wave that performs a device acquire and
@@ -248,9 +254,9 @@ The following rules hold at the ports and are what the reference model checks.
   wave always sees its own earlier stores.
 * A system-scope load always reads the L2. Its miss counts as a miss tagged with the current
   epoch, so the next acquire advances the epoch.
-* No release completes before every store of its wave that was accepted before the release has
-  been performed by the L2.
-* Every store is performed by the L2 exactly once.
+* No release completes before every store and atomic of its wave that was accepted before the
+  release has been performed by the L2.
+* Every store and every lane operation of an atomic is performed exactly once.
 
 Requests that meet
 ------------------
@@ -281,6 +287,14 @@ order in which the L2 performs the L1's link messages. The cases below give the 
        epoch than the wave's new acquire epoch. It issues its own read.
    * - store, then release of the same wave
      - The release completes after the L2 acknowledged the store.
+   * - reduction, then load (any wave)
+     - The load returns a value that includes the reduction. A combined reduction to the line is
+       sent to the L2 ahead of the load's read.
+   * - atomic to a line whose fill is in flight
+     - The fill is not installed, so later loads read a value that includes the atomic.
+   * - two no-return atomics with the same opcode and width
+     - They may be combined into one reduction message. The L2 applies each lane operation
+       exactly once.
    * - two releases of one wave
      - Each gets its own completion, in request order.
 
@@ -386,8 +400,10 @@ Errors
 
 An illegal request has no memory effect. A request is illegal when its operation is unknown
 (``ERR_BAD_OP``), its scope is 3 (``ERR_BAD_SCOPE``), its wave slot is at or above ``Waves``
-(``ERR_BAD_WAVE``), or it is an atomic (``ERR_UNSUPPORTED`` in this version). An illegal load
-returns in order with the error flag, zero data and its lanes. An illegal acquire or release
+(``ERR_BAD_WAVE``), or it is an atomic with an opcode above 7 (``ERR_BAD_AMO``), a byte mask
+that is not made of whole words (``ERR_AMO_MASK``) or, at 64 bits, of whole aligned 8-byte pairs
+(``ERR_AMO_ALIGN``). An illegal load or returning atomic returns in order with the error flag,
+zero data and its lanes. An illegal acquire or release
 completes on its lane with the error flag and changes nothing. Any other illegal request sets the
 sticky error status with its cause and line, and raises ``irq_o`` when the interrupt is enabled.
 

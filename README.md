@@ -53,8 +53,14 @@ acquire costs a few cycles whatever the cache size.
   write counters, deferred releases, and system releases ordered behind their wave's writes.
 - Credit-based L2 link with a tag per request and out-of-order responses. A data response with
   the error flag returns the error to every waiting load.
-- APB register block with build identification, the write-combining timeout, sweeper pacing,
-  sticky error status with the failing line, an interrupt and event counters. The register map is in `include/al1_regs.h`.
+- Integer atomics (add, signed and unsigned min and max, and, or, xor, at 32 and 64 bits,
+  returning and no-return). Workgroup atomics on a fresh resident line run in an in-place ALU and
+  are written through. Device and system no-return atomics merge in a reduction combining buffer
+  and leave as one message per entry. Returning atomics go to L2 and their old values return in
+  per-wave order.
+- APB register block with build identification, the write-combining and combining timeouts,
+  sweeper pacing, sticky error status with the failing line, an interrupt and event counters.
+  The register map is in `include/al1_regs.h`.
 
 ## Builds
 
@@ -62,6 +68,8 @@ acquire costs a few cycles whatever the cache size.
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | large | 64 KB | 8 | 4 (a line per cycle) | 64 | 32 | 12 | 64 bytes |
 | small | 16 KB | 4 | 2 (a line in two cycles) | 16 | 8 | 6 | 32 bytes |
+
+The combining buffer holds 16 entries in the large build and 4 in the small one.
 
 Each build has its own parameter package under `rtl/cfg/` and its own file list, `rtl/al1_large.f`
 or `rtl/al1_small.f`. Epoch width, ways, MSHRs and wave slots can be overridden on `al1_top` for
@@ -83,9 +91,10 @@ make lint test elab
 | `make lint` | Verilator `-Wall` and slang on each build |
 | `make test` | unit testbenches, then every top-level test on both builds, with assertions on |
 | `make elab` | Yosys reads each build and checks for latches, combinational loops, undriven and multiply driven nets |
-| `make model` | runs the Murphi models of the protocol under rumur |
-| `make synth` | ASAP7 synthesis of the large build and slow-corner timing before placement |
-| `make mutants` | applies each fault of `dv/mutants.tsv` to a copy and runs its test |
+| `make sweep` | the top-level random tests at every swept parameter value |
+| `make model` | runs the Murphi models of the protocol and of the main pipeline under rumur (outside CI) |
+| `make synth` | ASAP7 synthesis of the large build and slow-corner timing before placement (outside CI) |
+| `make mutants` | applies each fault of `dv/mutants.tsv` to a copy and runs its test (outside CI) |
 
 `make test` takes `SEED=` (default 1), `TEST_TIMEOUT=` in seconds per test, and `JOBS=` for the
 Verilator build. Results go to `build/`. A test listed in `dv/known_failing.txt` still runs and
@@ -110,19 +119,45 @@ prints its failure, marked as a known issue, but does not fail the run.
 
 ## Measured results
 
+Each figure was printed by `make test` (seed 1) on both builds. The test that measures it is named
+in the table.
+
 | Case | Build | Target | Measured by | Value |
 | --- | --- | --- | --- | --- |
-| Streaming misses, L2 latency 120 cycles | large | at least 0.80 response data beats per cycle | `make test` (`stream_miss`) | |
-| Streaming misses, L2 latency 60 cycles | small | at least 0.80 response data beats per cycle | `make test` (`stream_miss`) | |
-| Hitting load stream, 20,000 requests | large | at least 0.95 line accesses per cycle | `make test` (`hit_stream`) | |
-| Hitting load stream, 20,000 requests | small | at least 0.47 line accesses per cycle | `make test` (`hit_stream`) | |
-| Acquire latency | large | at most 4 cycles | `make test` (`acquire_latency`) | |
-| Acquire latency | small | at most 4 cycles | `make test` (`acquire_latency`) | |
+| Streaming misses, L2 latency 120 cycles | large | at least 0.80 response data beats per cycle | `make test` (`stream_miss`) | 0.985 |
+| Streaming misses, L2 latency 60 cycles | small | at least 0.80 response data beats per cycle | `make test` (`stream_miss`) | 0.867 |
+| Hitting load stream, 20,000 requests | large | at least 0.95 line accesses per cycle | `make test` (`hit_stream`) | 1.000 |
+| Hitting load stream, 20,000 requests | small | at least 0.47 line accesses per cycle | `make test` (`hit_stream`) | 0.500 |
+| Acquire latency, every scope | large | at most 4 cycles | `make test` (`acquire_latency`, `dr11_acquire_miss`, `dr12_release_burst`) | 3 |
+| Acquire latency, every scope | small | at most 4 cycles | `make test` (`acquire_latency`, `dr11_acquire_miss`, `dr12_release_burst`) | 3 |
+| Acquire latency, 64 KB 2-way at 4-bit epochs | large | at most 4 cycles | `make test` (`wide_e4/dr11_acquire_miss`) | 3 |
+| Sweeper tag slots, 12-bit epochs, an acquire every 100 cycles | large | under 1% | `make test` (`sweep_slots`) | 0.060% |
+| Hot counter, 32 waves of device adds to one line | large | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter`) | 180.6 |
+| Hot counter, 8 waves of device adds to one line | small | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter`) | 177.5 |
+
+`make model` checks six model configurations. Each finishes within 300 s of processor time, and
+the whole target took about 8 minutes on one thread per run.
 
 ## Known issues
 
-- Atomics are not built. The atomic unit (in-place ALU, reduction combining buffer and forwarding
-  of returning atomics) is missing, so every atomic is rejected as unsupported and the hot-counter
-  use case cannot be run.
-- The `overcredit` test fails on both builds. The L2 model cannot drive its response credits to
-  zero, so the beat beyond the credits is never sent.
+- `overcredit` (both builds) fails. No legal L2 can send a response beat beyond the credits the
+  L1 has granted, because credits that an L2 holds back still count as granted, so the test never
+  creates its condition. The rule is checked by the unit test `tb_al1_rsp_buf` instead.
+- Timing at 450 MHz is not signed off. A synthesis of the large build taken before the return
+  path was pipelined missed the 2,222 ps clock by 530 ps, all of it in the return path's output
+  choice. That path has since been pipelined, but `make synth` has not been run to completion on
+  the current design, which also adds the atomic unit. Cell count of that run was about 379,000.
+- `make pnr`, coverage and formal targets do not exist yet.
+- The mutant table `dv/mutants.tsv` is drawn, but `make mutants` is not part of CI. A run on the
+  design before the atomic unit was merged left M017 (a reset value in the return path) and M026
+  (a sweeper debt compare) surviving, beyond the two waived equivalent mutants in
+  `dv/mutants_waived.txt`, and several rows did not build because that machine ran out of memory.
+- A data beat that does not continue the response being assembled is dropped, and that response
+  then never completes. Only an L2 that breaks the link protocol can cause it.
+- The invalidate queue after write errors holds one entry per write tag. A storm of error
+  acknowledgements that outruns the internal invalidate operations would overflow it, which an
+  assertion reports.
+- The atomic tests inject no link errors, and a returning atomic that gets a data error is not
+  tested. There is no reset test with atomics in flight.
+- `make test` takes about 15 minutes on 8 cores, most of it compiling the four testbench builds,
+  against the ten minutes aimed at.
