@@ -345,6 +345,45 @@ table) on the plan as first written and pass with the fixes. They also found the
   fewer than two cycles, because the pair may need three queue slots. The pipeline run with writes
   uses a 3-deep queue for that reason.
 
+Counterexamples and their tests
+-------------------------------
+
+Each counterexample of a plan switch is a directed top-level test. The tests are tasks of the
+testbench and read no input file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Counterexample
+     - Review case
+     - Test
+   * - A remote write, then a workgroup acquire and a load of a line fetched before it
+     - SR-1
+     - ``leader_wave``
+   * - A store, then a workgroup release with the acknowledgement held back
+     - SR-1, DR-3
+     - ``dr3_release``
+   * - Two releases of one wave with nothing to wait for while the release lane is not ready
+     - SR-4
+     - ``rel_lane_stall``
+   * - A device release, then a system release of the same wave
+     - SR-4
+     - ``sys_release_order``
+   * - A reduction, then a load of the same line in the next cycle
+     - SR-2
+     - ``atomic_load_pending``
+   * - A reduction, then a store to the same line in the next cycle
+     - SR-2
+     - ``atomic_store_reduce``
+   * - A fill replaces a line while a load of that line is at A
+     - SR-3
+     - ``evict_race_timed``
+
+The RTL differs from the models in one choice. It sets the reuse flag on every MSHR allocation,
+a system load's included, so a system load can cause one more epoch advance than the models
+allow. An extra advance only adds misses.
+
 Modelling choices
 -----------------
 
