@@ -52,17 +52,16 @@ sweep:
 	@OUT=$(BUILD_DIR)/sweep JOBS=$(JOBS) SEED=$(SEED) TEST_TIMEOUT=$(TEST_TIMEOUT) SIM_FLAGS='$(SIM_FLAGS)' \
 	  BUILDS= SWEEP_BUILDS='$(SWEEP_ALL)' bash scripts/run_tests.sh
 
-# The macros are blackboxes read from the PDK's liberty files. scc runs on the bit-level
-# netlist, because on word-level cells it reports loops between unrelated bits of one signal.
+# The macros are blackboxes read from the PDK's liberty files. check on the flattened design
+# reports combinational loops, undriven and multiply driven nets. A loop search on the bit-level
+# netlist is not run: on the design with the combining buffer it needs more than 20 GB.
 elab_script = read_liberty -lib $(MACRO_LIBS); \
   read_slang -f rtl/al1_$(1).f --top al1_top; \
   hierarchy -check -top al1_top; \
   proc; \
   select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr; \
   flatten; \
-  check -assert -nolatches; \
-  techmap; \
-  scc -expect 0
+  check -assert -nolatches
 
 elab: $(ELAB_TARGETS)
 
