@@ -159,5 +159,8 @@ the whole target took about 8 minutes on one thread per run.
   assertion reports.
 - The atomic tests inject no link errors, and a returning atomic that gets a data error is not
   tested. There is no reset test with atomics in flight.
-- `make test` takes about 15 minutes on 8 cores, most of it compiling the four testbench builds,
-  against the ten minutes aimed at.
+- CI takes longer than the ten minutes aimed at. On 8 cores `make lint test` took about 11
+  minutes, most of it compiling the four testbench builds, and `make elab` spends about a quarter
+  of an hour in Yosys's check of the flattened large build. The bit-level loop search that elab
+  ran before the atomic unit was merged needs more than 20 GB on the current design and was
+  dropped; loops are found by Yosys's check and by Verilator's lint.
