@@ -30,7 +30,7 @@ SIM_FLAGS := --binary --timing --assert --timescale 1ns/1ps --x-assign unique \
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
 
-.PHONY: all lint test elab model synth mutants clean check-macro-libs $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: all lint test elab formal model synth mutants clean check-macro-libs $(LINT_TARGETS) $(ELAB_TARGETS)
 
 all: lint test elab
 
@@ -74,6 +74,10 @@ check-macro-libs:
 	@for lib in $(MACRO_LIBS); do \
 	  test -f $$lib || { echo "error: $$lib not found" >&2; exit 1; }; \
 	done
+
+# every proof in dv/formal, side by side
+formal:
+	@OUT=$(BUILD_DIR)/formal JOBS=$(JOBS) bash scripts/run_formal.sh
 
 model:
 	$(MAKE) -C model BUILD_DIR=$(abspath $(BUILD_DIR)/model)
