@@ -72,9 +72,10 @@
 #define AL1_ERR_LINK_ACK    9u
 #define AL1_ERR_LINK_TAG    10u
 #define AL1_ERR_LINK_CREDIT 11u
+#define AL1_ERR_LINK_BEAT   12u
 
 #define AL1_ERR_STATUS_BIT(cause) (1u << (cause))
-#define AL1_ERR_STATUS_MASK       0x00000FFEu
+#define AL1_ERR_STATUS_MASK       0x00001FFEu
 
 /* ERR_INFO */
 #define AL1_ERR_INFO_CAUSE_SHIFT 0u

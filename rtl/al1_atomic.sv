@@ -57,6 +57,8 @@ module al1_atomic
     // returning atomics coming back through A
     input  logic       [LinkIdxW-1:0] a_ret_tag_i,
     output line_addr_t                a_ret_line_o,
+    input  logic       [LinkIdxW-1:0] err_tag_i,
+    output line_addr_t                err_line_o,
     output ret_idx_t                  c_ret_slot_o,
     output logic                      tag_free_o,
     output logic       [LinkIdxW-1:0] tag_free_index_o,
@@ -437,6 +439,7 @@ module al1_atomic
 
   // returning atomics
   assign a_ret_line_o     = tag_line_q[a_ret_tag_i[TagIdxW-1:0]];
+  assign err_line_o       = tag_line_q[err_tag_i[TagIdxW-1:0]];
   assign c_ret_slot_o     = tag_slot_q[c_op_i.link_index[TagIdxW-1:0]];
   assign tag_free_o       = c_valid_i && c_op_i.src == SRC_AMORET;
   assign tag_free_index_o = c_op_i.link_index;
@@ -459,7 +462,7 @@ module al1_atomic
 
   logic unused_inputs;
   assign unused_inputs = ^{t_valid_i, t_op_i, c_op_i, ctrl_i, wd_index_i,
-                           sent_tag_i, sent_entry_i, a_ret_tag_i};
+                           sent_tag_i, sent_entry_i, a_ret_tag_i, err_tag_i};
 
   // checks
   logic line_dup;

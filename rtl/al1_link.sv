@@ -48,6 +48,10 @@ module al1_link
     input logic                tag_free_i,
     input logic [LinkIdxW-1:0] tag_free_index_i,
 
+    // write tag of a failed write whose invalidate has been admitted at A
+    input logic                inval_free_i,
+    input logic [LinkIdxW-1:0] inval_free_index_i,
+
     // fills
     output logic       fill_valid_o,
     input  logic       fill_ready_i,
@@ -74,7 +78,8 @@ module al1_link
     input  logic      [LinkBits-1:0] link_rsp_data_i,
     output logic                     link_rsp_credit_o,
 
-    output err_event_t err_o
+    output link_err_t abort_err_o,
+    output link_err_t beat_err_o
 );
 
   localparam int unsigned LinkBeats = LineBytes / LinkBytes;
@@ -96,15 +101,23 @@ module al1_link
   // tag state
   logic        [                 Mshrs-1:0] read_out_q;
   logic        [             WriteTags-1:0] write_busy_q;
+  logic        [             WriteTags-1:0] write_wait_q;
   logic        [             WriteTags-1:0] write_data_q;
+  logic        [             WriteTags-1:0] write_payload_q;
+  logic        [             WriteTags-1:0] write_hold_q;
   logic                                     write_free;
   logic        [              LinkIdxW-1:0] write_free_index;
   link_tag_t                                send_tag;
-  logic                                     tag_release;
-  link_tag_t                                tag_release_tag;
+  logic                                     rsp_done;
+  link_tag_t                                rsp_done_tag;
+  logic                                     rsp_abort;
+  link_tag_t                                rsp_abort_tag;
   logic        [              TagSpace-1:0] read_out_all;
   logic        [              TagSpace-1:0] write_busy_all;
+  logic        [              TagSpace-1:0] write_wait_all;
   logic        [              TagSpace-1:0] write_data_all;
+  logic        [              TagSpace-1:0] write_payload_all;
+  logic        [              TagSpace-1:0] write_hold_all;
 
   // write data
   logic        [              LinkIdxW-1:0] wd_head;
@@ -140,7 +153,7 @@ module al1_link
     write_free = 1'b0;
     write_free_index = '0;
     for (int unsigned t = 0; t < WriteTags; t++) begin
-      if (!write_free && !write_busy_q[t]) begin
+      if (!write_free && !write_busy_q[t] && !write_hold_q[t]) begin
         write_free = 1'b1;
         write_free_index = LinkIdxW'(t);
       end
@@ -182,28 +195,39 @@ module al1_link
   end
 
   // outstanding tags
+  //
+  // A write tag stays busy until its acknowledgement has been reported to the write tracking,
+  // or for a returning atomic until its old line has passed C. A write, reduction or atomic
+  // acknowledged with an error also holds its tag until the invalidate of its line is admitted
+  // at A, so the invalidate queue never holds more entries than there are write tags.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_out_q   <= '0;
-      write_busy_q <= '0;
-      write_data_q <= '0;
+      read_out_q      <= '0;
+      write_busy_q    <= '0;
+      write_wait_q    <= '0;
+      write_data_q    <= '0;
+      write_payload_q <= '0;
+      write_hold_q    <= '0;
     end else begin
       for (int unsigned m = 0; m < Mshrs; m++) begin
-        if (tag_release && !tag_release_tag[LinkTagW-1]
-            && tag_release_tag[LinkIdxW-1:0] == LinkIdxW'(m)) begin
-          read_out_q[m] <= 1'b0;
-        end
+        if (rsp_done && rsp_done_tag == read_tag(LinkIdxW'(m))) read_out_q[m] <= 1'b0;
+        if (rsp_abort && rsp_abort_tag == read_tag(LinkIdxW'(m))) read_out_q[m] <= 1'b0;
         if (send && head.kind == LINK_READ && head.index == LinkIdxW'(m)) read_out_q[m] <= 1'b1;
       end
       for (int unsigned t = 0; t < WriteTags; t++) begin
-        if (tag_release && tag_release_tag[LinkTagW-1]
-            && tag_release_tag[LinkIdxW-1:0] == LinkIdxW'(t)) begin
-          write_busy_q[t] <= 1'b0;
+        if (rsp_done && rsp_done_tag == write_tag(LinkIdxW'(t))) write_wait_q[t] <= 1'b0;
+        if (rsp_abort && rsp_abort_tag == write_tag(LinkIdxW'(t))) write_wait_q[t] <= 1'b0;
+        if (ack_valid_o && ack_tag_o == write_tag(LinkIdxW'(t))) begin
+          if (!write_data_q[t]) write_busy_q[t] <= 1'b0;
+          if (ack_error_o && write_payload_q[t]) write_hold_q[t] <= 1'b1;
         end
         if (tag_free_i && tag_free_index_i == LinkIdxW'(t)) write_busy_q[t] <= 1'b0;
+        if (inval_free_i && inval_free_index_i == LinkIdxW'(t)) write_hold_q[t] <= 1'b0;
         if (send && head_needs_tag && write_free_index == LinkIdxW'(t)) begin
-          write_busy_q[t] <= 1'b1;
-          write_data_q[t] <= head.kind == LINK_ATOMIC;
+          write_busy_q[t]    <= 1'b1;
+          write_wait_q[t]    <= 1'b1;
+          write_data_q[t]    <= head.kind == LINK_ATOMIC;
+          write_payload_q[t] <= head_has_data;
         end
       end
     end
@@ -256,9 +280,12 @@ module al1_link
     end
   end
 
-  assign read_out_all   = TagSpace'(read_out_q);
-  assign write_busy_all = TagSpace'(write_busy_q);
-  assign write_data_all = TagSpace'(write_data_q);
+  assign read_out_all      = TagSpace'(read_out_q);
+  assign write_busy_all    = TagSpace'(write_busy_q);
+  assign write_wait_all    = TagSpace'(write_wait_q);
+  assign write_data_all    = TagSpace'(write_data_q);
+  assign write_payload_all = TagSpace'(write_payload_q);
+  assign write_hold_all    = TagSpace'(write_hold_q);
 
   // response channel
   al1_rsp_buf #(
@@ -269,11 +296,13 @@ module al1_link
   ) u_rsp_buf (
       .clk_i,
       .rst_ni,
-      .read_out_i       (read_out_q),
-      .write_busy_i     (write_busy_q),
-      .write_data_i     (write_data_q),
-      .tag_release_o    (tag_release),
-      .tag_release_tag_o(tag_release_tag),
+      .read_out_i     (read_out_q),
+      .write_wait_i   (write_wait_q),
+      .write_data_i   (write_data_q),
+      .rsp_done_o     (rsp_done),
+      .rsp_done_tag_o (rsp_done_tag),
+      .rsp_abort_o    (rsp_abort),
+      .rsp_abort_tag_o(rsp_abort_tag),
       .ack_valid_o,
       .ack_tag_o,
       .ack_error_o,
@@ -287,7 +316,8 @@ module al1_link
       .link_rsp_i,
       .link_rsp_data_i,
       .link_rsp_credit_o,
-      .err_o
+      .abort_err_o,
+      .beat_err_o
   );
 
   `AL1_ASSERT_INIT(TagsFitIndex, Mshrs <= TagSpace && WriteTags <= TagSpace)
@@ -309,13 +339,23 @@ module al1_link
       head_valid |-> head.kind inside {LINK_READ, LINK_WRITE, LINK_REDUCE, LINK_ATOMIC, LINK_SYS_ACQ, LINK_SYS_REL})
   `AL1_ASSERT(DataSourceGiven, send && head_has_data |-> head.data_src != DATA_NONE)
   `AL1_ASSERT(
-      ReleaseOfBusyTag,
-      tag_release |-> (tag_release_tag[LinkTagW-1] ? write_busy_all[tag_release_tag[LinkIdxW-1:0]] : read_out_all[tag_release_tag[LinkIdxW-1:0]]))
+      DoneOfWaitingTag,
+      rsp_done |-> (rsp_done_tag[LinkTagW-1] ? write_wait_all[rsp_done_tag[LinkIdxW-1:0]] : read_out_all[rsp_done_tag[LinkIdxW-1:0]]))
+  `AL1_ASSERT(
+      AbortOfWaitingTag,
+      rsp_abort |-> (rsp_abort_tag[LinkTagW-1] ? write_wait_all[rsp_abort_tag[LinkIdxW-1:0]] : read_out_all[rsp_abort_tag[LinkIdxW-1:0]]))
+  `AL1_ASSERT(AckOfBusyTag,
+              ack_valid_o |-> ack_tag_o[LinkTagW-1] && write_busy_all[ack_tag_o[LinkIdxW-1:0]])
   `AL1_ASSERT(
       TagFreeOfAtomic,
-      tag_free_i |-> 32'(tag_free_index_i) < WriteTags && write_busy_all[tag_free_index_i] && write_data_all[tag_free_index_i])
-  `AL1_ASSERT_NEVER(TagFreeTwice, tag_free_i && tag_release && tag_release_tag == write_tag(
-                    tag_free_index_i))
+      tag_free_i |-> 32'(tag_free_index_i) < WriteTags && write_busy_all[tag_free_index_i] && write_data_all[tag_free_index_i] && !write_wait_all[tag_free_index_i])
+  `AL1_ASSERT(
+      InvalFreeOfHeld,
+      inval_free_i |-> 32'(inval_free_index_i) < WriteTags && write_hold_all[inval_free_index_i])
+  `AL1_ASSERT_NEVER(
+      HoldTwice,
+      ack_valid_o && ack_error_o && write_payload_all[ack_tag_o[LinkIdxW-1:0]] && write_hold_all[ack_tag_o[LinkIdxW-1:0]])
+  `AL1_ASSERT(WaitImpliesBusy, (write_wait_q & ~write_busy_q) == '0)
   `AL1_ASSERT(WdBeatKnown, link_wd_valid_o |-> !$isunknown({link_wd_mask_o, link_wd_last_o}))
   `AL1_ASSERT(ReqKnown, link_req_valid_o |-> !$isunknown(link_req_o))
 

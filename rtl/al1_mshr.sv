@@ -18,6 +18,10 @@ module al1_mshr
     input  logic       [LinkIdxW-1:0] a_fill_index_i,
     output line_addr_t                a_fill_line_o,
 
+    // line of a read tag named by a link error
+    input  logic       [LinkIdxW-1:0] err_index_i,
+    output line_addr_t                err_line_o,
+
     // op at T
     input logic     t_valid_i,
     input pipe_op_t t_op_i,
@@ -61,6 +65,7 @@ module al1_mshr
 
   assign avail_o = free_count_q > reserved_q;
   assign a_fill_line_o = line_q[idx_t'(a_fill_index_i)];
+  assign err_line_o = line_q[idx_t'(err_index_i)];
 
   // line CAM at T over open entries
   logic     [Mshrs-1:0] t_match;
@@ -239,7 +244,8 @@ module al1_mshr
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{t_op_i, c_op_i, cur_epoch_i, c_wave_epoch_i, a_fill_index_i};
+  assign unused_inputs = ^{t_op_i, c_op_i, cur_epoch_i, c_wave_epoch_i, a_fill_index_i,
+                           err_index_i};
 
   // assertions
   `AL1_ASSERT_INIT(MshrsLegal, Mshrs >= 4 && Mshrs <= MaxMshrs)

@@ -140,7 +140,8 @@ package al1_pkg;
     ERR_LINK_DATA     = 4'd8,
     ERR_LINK_ACK      = 4'd9,
     ERR_LINK_TAG      = 4'd10,
-    ERR_LINK_CREDIT   = 4'd11
+    ERR_LINK_CREDIT   = 4'd11,
+    ERR_LINK_BEAT     = 4'd12
   } err_cause_e;
 
 
@@ -248,6 +249,14 @@ package al1_pkg;
     err_cause_e cause;
     line_addr_t line;
   } err_event_t;
+
+  // link error before its line is looked up by tag
+  typedef struct packed {
+    logic       valid;
+    err_cause_e cause;
+    logic       located;
+    link_tag_t  tag;
+  } link_err_t;
 
   // one-cycle events counted by the register block
   typedef struct packed {

@@ -29,6 +29,7 @@ module al1_regs
     // events
     input err_event_t  pipe_err_i,
     input err_event_t  link_err_i,
+    input err_event_t  link_second_err_i,
     input perf_event_t perf_i,
 
     output ctrl_t ctrl_o,
@@ -183,6 +184,7 @@ module al1_regs
     status_set = '0;
     if (pipe_err_i.valid) status_set[pipe_err_i.cause] = 1'b1;
     if (link_err_i.valid) status_set[link_err_i.cause] = 1'b1;
+    if (link_second_err_i.valid) status_set[link_second_err_i.cause] = 1'b1;
     status_set[ERR_NONE] = 1'b0;
     status_kept = status_q;
     if (write && word == AddrErrStatus) status_kept = status_q & ~apb_pwdata_i[Causes-1:0];
@@ -228,6 +230,10 @@ module al1_regs
     end
   end
 
+  // the second link event sets its status bit only
+  logic unused_second_line;
+  assign unused_second_line = ^link_second_err_i.line;
+
   `AL1_ASSERT_INIT(LineFitsTwoWords, LineAddrW > 32 && LineAddrW <= 64)
   `AL1_ASSERT_INIT(CausesFitWord, Causes <= ApbDataW)
 
@@ -237,6 +243,9 @@ module al1_regs
   `AL1_ASSERT(EnableAfterSetup, apb_penable_i |-> apb_psel_i)
   `AL1_ASSERT(PipeErrKnown, !$isunknown(pipe_err_i.valid))
   `AL1_ASSERT(LinkErrKnown, !$isunknown(link_err_i.valid))
+  `AL1_ASSERT(SecondErrKnown, !$isunknown(link_second_err_i.valid))
+  `AL1_ASSERT(SecondAfterFirst, link_second_err_i.valid |-> link_err_i.valid)
+  `AL1_ASSERT(SecondCauseNotNone, link_second_err_i.valid |-> link_second_err_i.cause != ERR_NONE)
   `AL1_ASSERT(PerfKnown, !$isunknown(perf_i))
   `AL1_ASSERT(ErrCauseNotNone, pipe_err_i.valid |-> pipe_err_i.cause != ERR_NONE)
   `AL1_ASSERT(LinkCauseNotNone, link_err_i.valid |-> link_err_i.cause != ERR_NONE)

@@ -12,12 +12,16 @@ module al1_rsp_buf
     input logic clk_i,
     input logic rst_ni,
 
-    // outstanding tags kept by the request side
-    input  logic      [    Mshrs-1:0] read_out_i,
-    input  logic      [WriteTags-1:0] write_busy_i,
-    input  logic      [WriteTags-1:0] write_data_i,
-    output logic                      tag_release_o,
-    output link_tag_t                 tag_release_tag_o,
+    // tags whose response is still expected
+    input logic [    Mshrs-1:0] read_out_i,
+    input logic [WriteTags-1:0] write_wait_i,
+    input logic [WriteTags-1:0] write_data_i,
+
+    // responses ended by a beat, and partial responses cut off
+    output logic      rsp_done_o,
+    output link_tag_t rsp_done_tag_o,
+    output logic      rsp_abort_o,
+    output link_tag_t rsp_abort_tag_o,
 
     // write acknowledgements
     output logic      ack_valid_o,
@@ -40,7 +44,8 @@ module al1_rsp_buf
     input  logic      [LinkBits-1:0] link_rsp_data_i,
     output logic                     link_rsp_credit_o,
 
-    output err_event_t err_o
+    output link_err_t abort_err_o,
+    output link_err_t beat_err_o
 );
 
   localparam int unsigned LinkBeats = LineBytes / LinkBytes;
@@ -84,6 +89,12 @@ module al1_rsp_buf
   rsp_idx_t                                                        asm_line_q;
   logic        [       LinkBeatW-1:0]                              asm_next_q;
   logic                                                            asm_error_q;
+  logic                                                            asm_write;
+
+  // acknowledgement held back one cycle behind the acknowledgement of a cut-off atomic
+  logic                                                            defer_valid_q;
+  link_tag_t                                                       defer_tag_q;
+  logic                                                            defer_error_q;
 
   // credit return
   logic        [         CreditW-1:0]                              pending_q;
@@ -101,9 +112,16 @@ module al1_rsp_buf
   logic                                                            is_last;
   logic                                                            credited;
   logic                                                            tag_known;
+  logic                                                            same_tag;
+  logic                                                            abort;
+  logic                                                            abort_move;
+  rsp_idx_t                                                        abort_line;
+  logic                                                            idle;
+  logic                                                            known;
   logic                                                            start;
   logic                                                            start_no_line;
   logic                                                            cont;
+  logic                                                            stray_beat;
   logic                                                            ack_ok;
   logic                                                            accept;
   logic                                                            complete;
@@ -114,7 +132,16 @@ module al1_rsp_buf
   logic                                                            beat_error;
   logic                                                            write_beat;
   logic        [          CountW-1:0]                              free_credits;
-  err_event_t                                                      err_d;
+  link_err_t                                                       abort_err_d;
+  link_err_t                                                       beat_err_d;
+
+  // acknowledgements towards the write tracking
+  logic                                                            beat_ack;
+  logic                                                            beat_ack_error;
+  logic                                                            abort_ack;
+  logic                                                            emit_valid;
+  link_tag_t                                                       emit_tag;
+  logic                                                            emit_error;
 
   // ready lines
   logic                                                            ready_push;
@@ -156,8 +183,8 @@ module al1_rsp_buf
   assign read_known_all = TagSpace'(read_out_i);
   assign ack_known_all = TagSpace'(write_ack_tags);
   assign data_known_all = TagSpace'(write_data_tags);
-  assign write_ack_tags = write_busy_i & ~write_data_i;
-  assign write_data_tags = write_busy_i & write_data_i;
+  assign write_ack_tags = write_wait_i & ~write_data_i;
+  assign write_data_tags = write_wait_i & write_data_i;
 
   always_comb begin
     is_data  = in_q.kind == LINK_RSP_DATA;
@@ -183,25 +210,43 @@ module al1_rsp_buf
   end
 
   // beat classification
+  //
+  // A beat within the credits that does not continue the response being assembled cuts that
+  // response off, and is then classified as if nothing were being assembled. The cut-off tag no
+  // longer counts as outstanding, although its wait bit clears only in the next cycle.
   always_comb begin
+    same_tag = in_q.tag == asm_tag_q;
+    cont = in_valid_q && is_data && asm_active_q && same_tag && in_q.beat == asm_next_q;
+    abort = in_valid_q && asm_active_q && credited && !cont;
+    idle = !asm_active_q || abort;
+    known = tag_known && !(abort && same_tag);
+    asm_write = asm_tag_q[LinkTagW-1];
+
+    // a cut-off response moves to the line without data when it can, so its own line is free
+    // for the next response at once
+    abort_move = abort && asm_line_q != Phantom && state_q[Phantom] == LINE_FREE;
+    abort_line = abort_move ? Phantom : asm_line_q;
+
     start = 1'b0;
     start_no_line = 1'b0;
-    cont = 1'b0;
+    stray_beat = 1'b0;
     ack_ok = 1'b0;
     beat_line = asm_line_q;
     if (in_valid_q) begin
       if (!is_data) begin
-        ack_ok = tag_known;
-      end else if (asm_active_q) begin
-        cont = in_q.tag == asm_tag_q && in_q.beat == asm_next_q;
-      end else if (in_q.beat == '0 && tag_known) begin
+        ack_ok = known;
+      end else if (idle && in_q.beat != '0) begin
+        stray_beat = credited;
+      end else if (idle && known) begin
+        start = 1'b1;
         if (real_free) begin
-          start = 1'b1;
           beat_line = real_free_line;
-        end else if (state_q[Phantom] == LINE_FREE) begin
-          start = 1'b1;
+        end else if (abort_move) begin
+          beat_line = asm_line_q;
+        end else if (state_q[Phantom] == LINE_FREE && !(abort && asm_line_q == Phantom)) begin
           beat_line = Phantom;
         end else begin
+          start = 1'b0;
           start_no_line = 1'b1;
         end
       end
@@ -227,6 +272,8 @@ module al1_rsp_buf
       asm_line_q   <= beat_line;
       asm_next_q   <= in_q.beat + 1'b1;
       asm_error_q  <= (cont && asm_error_q) || beat_error;
+    end else if (abort) begin
+      asm_active_q <= 1'b0;
     end
   end
 
@@ -268,6 +315,12 @@ module al1_rsp_buf
           credited_q[l] <= '0;
         end
         if (fill_take && fill_o.line == rsp_idx_t'(l)) state_q[l] <= LINE_ISSUED;
+        if (abort_move && asm_line_q == rsp_idx_t'(l)) begin
+          state_q[l] <= LINE_FREE;
+          credited_q[l] <= '0;
+        end
+        if (abort && abort_line == rsp_idx_t'(l)) state_q[l] <= LINE_READY;
+        if (abort_move && Phantom == rsp_idx_t'(l)) credited_q[l] <= credited_q[asm_line_q];
         if (accept && beat_line == rsp_idx_t'(l)) begin
           state_q[l] <= complete ? LINE_READY : LINE_FILLING;
           credited_q[l] <= (start ? '0 : credited_q[l]) + CountW'(credited);
@@ -277,12 +330,19 @@ module al1_rsp_buf
   end
 
   // lines offered in completion order
-  assign ready_push = complete;
-  assign ready_entry = '{
+  assign ready_push = complete || abort;
+
+  always_comb begin
+    if (abort) begin
+      ready_entry = '{tag: asm_tag_q, line: abort_line, error: 1'b1};
+    end else begin
+      ready_entry = '{
           tag: in_q.tag,
           line: beat_line,
           error: (cont && asm_error_q) || beat_error
       };
+    end
+  end
 
   al1_fifo #(
       .Depth(States),
@@ -301,11 +361,11 @@ module al1_rsp_buf
 
   assign fill_valid_o = !ready_empty;
 
-  // Tags are released once their whole response has been seen. A returning atomic keeps its
-  // write tag until its old line has passed C, because the line and slot are looked up by tag.
-  // Its last data beat is also its acknowledgement for the write tracking.
-  assign tag_release_o = (complete && !tag_write) || ack_ok;
-  assign tag_release_tag_o = in_q.tag;
+  // responses seen whole or cut off
+  assign rsp_done_o = complete || ack_ok;
+  assign rsp_done_tag_o = in_q.tag;
+  assign rsp_abort_o = abort;
+  assign rsp_abort_tag_o = asm_tag_q;
 
   // credit return, one per cycle
   always_comb begin
@@ -322,47 +382,81 @@ module al1_rsp_buf
     if (in_valid_q && credited && !accept) pending_d = pending_d + 1'b1;
   end
 
+  // The last data beat of a returning atomic is also its acknowledgement for the write tracking,
+  // and so is a cut-off atomic response. The cut-off one goes first, because its write tag is
+  // freed once its old line has passed C. An acknowledgement beat in that cycle waits in the
+  // deferred register, which is empty again by the next data beat.
+  assign beat_ack = ack_ok || (complete && tag_write);
+  assign beat_ack_error = ack_ok ? in_q.error || in_over_q : ready_entry.error;
+  assign abort_ack = abort && asm_write;
+
+  always_comb begin
+    emit_valid = defer_valid_q || abort_ack || beat_ack;
+    if (defer_valid_q) begin
+      emit_tag   = defer_tag_q;
+      emit_error = defer_error_q;
+    end else if (abort_ack) begin
+      emit_tag   = asm_tag_q;
+      emit_error = 1'b1;
+    end else begin
+      emit_tag   = in_q.tag;
+      emit_error = beat_ack_error;
+    end
+  end
+
   // error events
   always_comb begin
-    err_d = '0;
-    err_d.line = '0;
+    abort_err_d = '{valid: abort, cause: ERR_LINK_BEAT, located: 1'b1, tag: asm_tag_q};
+    beat_err_d  = '{valid: 1'b0, cause: ERR_NONE, located: 1'b0, tag: in_q.tag};
     if (in_valid_q) begin
       if (in_over_q || start_no_line) begin
-        err_d.valid = 1'b1;
-        err_d.cause = ERR_LINK_CREDIT;
+        beat_err_d.valid = 1'b1;
+        beat_err_d.cause = ERR_LINK_CREDIT;
+      end else if (stray_beat) begin
+        beat_err_d.valid   = 1'b1;
+        beat_err_d.cause   = ERR_LINK_BEAT;
+        beat_err_d.located = known;
       end else if (drop) begin
-        err_d.valid = 1'b1;
-        err_d.cause = ERR_LINK_TAG;
+        beat_err_d.valid = 1'b1;
+        beat_err_d.cause = ERR_LINK_TAG;
       end else if (in_q.error) begin
-        err_d.valid = 1'b1;
-        err_d.cause = is_data ? ERR_LINK_DATA : ERR_LINK_ACK;
+        beat_err_d.valid = 1'b1;
+        beat_err_d.cause = is_data ? ERR_LINK_DATA : ERR_LINK_ACK;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q   <= '0;
-      ack_valid_o <= 1'b0;
-      ack_tag_o   <= '0;
-      ack_error_o <= 1'b0;
-      err_o       <= '0;
+      pending_q     <= '0;
+      defer_valid_q <= 1'b0;
+      defer_tag_q   <= '0;
+      defer_error_q <= 1'b0;
+      ack_valid_o   <= 1'b0;
+      ack_tag_o     <= '0;
+      ack_error_o   <= 1'b0;
+      abort_err_o   <= '0;
+      beat_err_o    <= '0;
     end else begin
-      pending_q   <= pending_d;
-      ack_valid_o <= ack_ok || (complete && tag_write);
-      err_o       <= err_d;
-      if (ack_ok) begin
-        ack_tag_o   <= in_q.tag;
-        ack_error_o <= in_q.error || in_over_q;
-      end else if (complete && tag_write) begin
-        ack_tag_o   <= in_q.tag;
-        ack_error_o <= ready_entry.error;
+      pending_q     <= pending_d;
+      defer_valid_q <= beat_ack && (defer_valid_q || abort_ack);
+      if (beat_ack) begin
+        defer_tag_q   <= in_q.tag;
+        defer_error_q <= beat_ack_error;
       end
+      ack_valid_o <= emit_valid;
+      if (emit_valid) begin
+        ack_tag_o   <= emit_tag;
+        ack_error_o <= emit_error;
+      end
+      abort_err_o <= abort_err_d;
+      beat_err_o  <= beat_err_d;
     end
   end
 
   `AL1_ASSERT_INIT(LinesFitIndex, States <= (1 << RspIdxW))
-  `AL1_ASSERT_INIT(BeatsFitField, LinkBeats >= 1 && LinkBeats <= MaxLinkBeats)
+  // a start beat never completes a line, so a cut-off and a completion never meet in one cycle
+  `AL1_ASSERT_INIT(BeatsFitField, LinkBeats >= 2 && LinkBeats <= MaxLinkBeats)
   `AL1_ASSERT_INIT(TagsFitIndex, Mshrs <= TagSpace && WriteTags <= TagSpace)
 
   // handshakes
@@ -396,6 +490,12 @@ module al1_rsp_buf
 
   // assembly
   `AL1_ASSERT(AssemblyLineFilling, asm_active_q |-> state_q[asm_line_q] == LINE_FILLING)
-  `AL1_ASSERT(TagReleaseKnown, tag_release_o |-> !$isunknown(tag_release_tag_o))
+  `AL1_ASSERT(DoneTagKnown, rsp_done_o |-> !$isunknown(rsp_done_tag_o))
+  `AL1_ASSERT_NEVER(DoneWithAbortTag,
+                    rsp_done_o && rsp_abort_o && rsp_done_tag_o == rsp_abort_tag_o)
+  `AL1_ASSERT_NEVER(AbortWithCompletion, abort && complete)
+  `AL1_ASSERT_NEVER(DeferredWithAbortAck, defer_valid_q && abort_ack)
+  `AL1_ASSERT(DeferredOnlyWhenIdle, defer_valid_q |-> !asm_active_q)
+  `AL1_ASSERT(AbortLineFilling, abort |-> state_q[asm_line_q] == LINE_FILLING)
 
 endmodule

@@ -64,6 +64,10 @@ module al1_store_path
     input link_tag_t   ack_tag_i,
     input logic        ack_error_i,
 
+    // write tag held for an invalidate that has been admitted
+    output logic                inval_free_o,
+    output logic [LinkIdxW-1:0] inval_free_index_o,
+
     // combining entry named by a sent message
     input logic [Waves-1:0] cmb_sent_waves_i,
     input logic [Waves-1:0] cmb_sent_phases_i,
@@ -168,6 +172,7 @@ module al1_store_path
   logic                       sysrel_ready;
   logic                       inval_valid;
   line_addr_t                 inval_line;
+  logic       [ LinkIdxW-1:0] inval_tag;
   logic                       inval_ready;
   logic                       release_done;
 
@@ -440,6 +445,7 @@ module al1_store_path
       .sysrel_ready_i (sysrel_ready),
       .inval_valid_o  (inval_valid),
       .inval_line_o   (inval_line),
+      .inval_tag_o    (inval_tag),
       .inval_ready_i  (inval_ready),
       .rel_cpl_valid_o,
       .rel_cpl_ready_i,
@@ -447,7 +453,9 @@ module al1_store_path
       .release_done_o (release_done)
   );
 
-  // internal operations: system releases, invalidates, late drains, deferred flips, drains
+  // Internal operations: invalidates, system releases, late drains, deferred flips, drains.
+  // An invalidate goes first because it needs no outbound queue place. Behind a system release
+  // waiting for one, it could wait on a queue whose head waits for the write tag it holds.
   assign drain_valid  = closed_count > CountW'(drains_q);
   assign drain_urgent = |is_stale || free_count <= reserved_q;
 
@@ -455,8 +463,8 @@ module al1_store_path
     int_kind = INT_DRAIN;
     int_valid_o = 1'b1;
     int_urgent_o = 1'b1;
-    if (sysrel_valid) int_kind = INT_SYSREL;
-    else if (inval_valid) int_kind = INT_INVAL;
+    if (inval_valid) int_kind = INT_INVAL;
+    else if (sysrel_valid) int_kind = INT_SYSREL;
     else if (drain_valid && drain_urgent) int_kind = INT_DRAIN;
     else if (relflip_valid) int_kind = INT_RELFLIP;
     else begin
@@ -489,6 +497,9 @@ module al1_store_path
     inval_ready = int_ready_i && int_kind == INT_INVAL;
     relflip_ready = int_ready_i && int_kind == INT_RELFLIP;
   end
+
+  assign inval_free_o = inval_ready;
+  assign inval_free_index_o = inval_tag;
 
   always_comb begin
     perf_o = '0;

@@ -211,6 +211,15 @@ module al1_top
   ctrl_t ctrl;
   err_event_t pipe_err;
   err_event_t link_err;
+  err_event_t link_second_err;
+  link_err_t link_abort_err;
+  link_err_t link_beat_err;
+  link_tag_t err_tag;
+  line_addr_t mshr_err_line;
+  line_addr_t amo_err_line;
+  line_addr_t err_line;
+  logic inval_free;
+  logic [LinkIdxW-1:0] inval_free_index;
   perf_event_t pipe_perf;
   perf_event_t epoch_perf;
   perf_event_t store_perf;
@@ -317,6 +326,8 @@ module al1_top
     .a_take_i(a_mshr_take),
     .a_fill_index_i(a_fill_index),
     .a_fill_line_o(mshr_fill_line),
+    .err_index_i(err_tag[LinkIdxW-1:0]),
+    .err_line_o(mshr_err_line),
     .t_valid_i(t_valid),
     .t_op_i(t_op),
     .c_valid_i(c_valid),
@@ -428,6 +439,8 @@ module al1_top
     .ack_valid_i(ack_valid),
     .ack_tag_i(ack_tag),
     .ack_error_i(ack_error),
+    .inval_free_o(inval_free),
+    .inval_free_index_o(inval_free_index),
     .cmb_sent_waves_i(cmb_sent_waves),
     .cmb_sent_phases_i(cmb_sent_phases),
     .e_amo_valid_i(e_amo_valid),
@@ -476,6 +489,8 @@ module al1_top
     .ack_error_o(ack_error),
     .tag_free_i(amo_tag_free),
     .tag_free_index_i(amo_tag_free_index),
+    .inval_free_i(inval_free),
+    .inval_free_index_i(inval_free_index),
     .fill_valid_o(fill_valid),
     .fill_ready_i(fill_ready),
     .fill_o(fill),
@@ -494,7 +509,8 @@ module al1_top
     .link_rsp_i,
     .link_rsp_data_i,
     .link_rsp_credit_o,
-    .err_o(link_err)
+    .abort_err_o(link_abort_err),
+    .beat_err_o(link_beat_err)
   );
 
   al1_atomic #(
@@ -536,6 +552,8 @@ module al1_top
     .sent_phases_o(cmb_sent_phases),
     .a_ret_tag_i(a_fill_index),
     .a_ret_line_o(amo_fill_line),
+    .err_tag_i(err_tag[LinkIdxW-1:0]),
+    .err_line_o(amo_err_line),
     .c_ret_slot_o(amo_ret_slot),
     .tag_free_o(amo_tag_free),
     .tag_free_index_o(amo_tag_free_index),
@@ -567,6 +585,30 @@ module al1_top
   assign wc_int_ready = store_int_ready && !int_pick_cmb;
   assign cmb_int_ready = store_int_ready && int_pick_cmb;
 
+  // Link errors name a tag, and the line is looked up one cycle after the beat, while the MSHR
+  // or atomic tag is still held. When a cut-off response and the beat that cut it off both
+  // report, the cut-off is recorded first and only the status bit of the beat is set.
+  assign err_tag = link_abort_err.valid ? link_abort_err.tag : link_beat_err.tag;
+  assign err_line = err_tag[LinkTagW-1] ? amo_err_line : mshr_err_line;
+
+  always_comb begin
+    link_second_err = '0;
+    if (link_abort_err.valid) begin
+      link_err = '{
+          valid: 1'b1,
+          cause: link_abort_err.cause,
+          line: link_abort_err.located ? err_line : '0
+      };
+      link_second_err = '{valid: link_beat_err.valid, cause: link_beat_err.cause, line: '0};
+    end else begin
+      link_err = '{
+          valid: link_beat_err.valid,
+          cause: link_beat_err.cause,
+          line: link_beat_err.located ? err_line : '0
+      };
+    end
+  end
+
   // counted events
   always_comb begin
     perf = pipe_perf | epoch_perf | store_perf | mshr_perf | atomic_perf;
@@ -595,6 +637,7 @@ module al1_top
     .apb_pslverr_o,
     .pipe_err_i(pipe_err),
     .link_err_i(link_err),
+    .link_second_err_i(link_second_err),
     .perf_i(perf),
     .ctrl_o(ctrl),
     .irq_o

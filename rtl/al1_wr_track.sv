@@ -35,15 +35,16 @@ module al1_wr_track
     input logic                    ack_error_i,
 
     // internal operations offered to A
-    output logic       relflip_valid_o,
-    output wave_t      relflip_wave_o,
-    input  logic       relflip_ready_i,
-    output logic       sysrel_valid_o,
-    output wave_t      sysrel_wave_o,
-    input  logic       sysrel_ready_i,
-    output logic       inval_valid_o,
-    output line_addr_t inval_line_o,
-    input  logic       inval_ready_i,
+    output logic                      relflip_valid_o,
+    output wave_t                     relflip_wave_o,
+    input  logic                      relflip_ready_i,
+    output logic                      sysrel_valid_o,
+    output wave_t                     sysrel_wave_o,
+    input  logic                      sysrel_ready_i,
+    output logic                      inval_valid_o,
+    output line_addr_t                inval_line_o,
+    output logic       [LinkIdxW-1:0] inval_tag_o,
+    input  logic                      inval_ready_i,
 
     // release lane
     output logic rel_cpl_valid_o,
@@ -155,6 +156,7 @@ module al1_wr_track
   track_rec_t                            ack_rec;
   logic                                  ack_valid_q;
   logic                                  ack_error_q;
+  logic       [            LinkIdxW-1:0] ack_index_q;
   logic                                  ack_write;
   logic                                  ack_sysrel;
   logic                                  inval_push;
@@ -407,29 +409,32 @@ module al1_wr_track
     if (!rst_ni) begin
       ack_valid_q <= 1'b0;
       ack_error_q <= 1'b0;
+      ack_index_q <= '0;
     end else begin
       ack_valid_q <= ack_valid_i;
       ack_error_q <= ack_valid_i && ack_error_i;
+      if (ack_valid_i) ack_index_q <= ack_tag_i[LinkIdxW-1:0];
     end
   end
 
   assign ack_write  = ack_valid_q && ack_rec.kind == TRACK_WRITE;
   assign ack_sysrel = ack_valid_q && ack_rec.kind == TRACK_SYSREL;
 
-  // lines to invalidate after a failed write
+  // Lines to invalidate after a failed write, with the write tag that the link holds until the
+  // invalidate is admitted. One entry per write tag is therefore enough.
   assign inval_push = ack_write && ack_error_q;
 
   al1_fifo #(
       .Depth(InvalDepth),
-      .Width(LineAddrW)
+      .Width(LinkIdxW + LineAddrW)
   ) u_inval (
       .clk_i,
       .rst_ni,
       .push_i (inval_push && !inval_full),
-      .data_i (ack_rec.line),
+      .data_i ({ack_index_q, ack_rec.line}),
       .full_o (inval_full),
       .pop_i  (inval_ready_i),
-      .data_o (inval_line_o),
+      .data_o ({inval_tag_o, inval_line_o}),
       .empty_o(inval_empty),
       .count_o(inval_count_unused)
   );
@@ -597,5 +602,6 @@ module al1_wr_track
   `AL1_ASSERT_INIT(TagsPowerOfTwo, (WriteTags & (WriteTags - 1)) == 0 && WriteTags <= 64)
   `AL1_ASSERT_INIT(WavesInRange, Waves >= 2 && Waves <= MaxWaves)
   `AL1_ASSERT_INIT(QueueDepthLegal, RelQueueDepth >= 2)
+  `AL1_ASSERT_INIT(InvalHoldsEveryTag, InvalDepth >= WriteTags)
 
 endmodule

@@ -24,7 +24,7 @@ localparam logic [ApbAddrW-1:0] ApbCntReduce = 12'h060;
 localparam logic [ApbDataW-1:0] ApbIdValue = 32'h414C_3101;
 localparam logic [ApbDataW-1:0] ApbCtrlMask = 32'h0000_FF01;
 localparam logic [ApbDataW-1:0] ApbTimeoutReset = 32'h0040_0040;
-localparam logic [ApbDataW-1:0] ApbErrStatusMask = 32'h0000_0FFE;
+localparam logic [ApbDataW-1:0] ApbErrStatusMask = 32'h0000_1FFE;
 
 // One APB transfer. Signals change at the falling edge; the completer's answer is taken at the
 // rising edge that ends the access phase, which is where the task returns.

@@ -18,7 +18,7 @@ module tb_al1_rsp_buf_case
   localparam int unsigned Credits = RspLines * LinkBeats;
   localparam int unsigned Tags = 2 ** LinkTagW;
   localparam int unsigned WriteBase = 2 ** LinkIdxW;
-  localparam int unsigned Causes = 16;
+  localparam int unsigned Causes = 1 << $bits(err_cause_e);
   localparam int unsigned PhaseCycles = 500;
 
   // limits in cycles
@@ -36,13 +36,20 @@ module tb_al1_rsp_buf_case
     TAG_UNKNOWN
   } tag_state_e;
 
+  // cut: beats sent before the L2 abandons the response (0 sends all of them)
+  // first: beat index the response starts at
+  // replay: a second response for a tag whose first one was cut off
   typedef struct {
-    link_tag_t  tag;
-    bit         ack;
-    bit         error;
-    bit         known;
-    line_data_t data;
-    longint     ready;
+    link_tag_t   tag;
+    bit          ack;
+    bit          atomic;
+    bit          error;
+    bit          known;
+    bit          replay;
+    int unsigned cut;
+    int unsigned first;
+    line_data_t  data;
+    longint      ready;
   } response_t;
 
   // a line in the buffer as the model sees it
@@ -56,6 +63,7 @@ module tb_al1_rsp_buf_case
     line_data_t  data;
     rsp_idx_t    index;
     longint      done;
+    bit          cut;
   } line_t;
 
   typedef struct {
@@ -67,10 +75,12 @@ module tb_al1_rsp_buf_case
   // dut ports
   logic                       rst_n;
   logic       [    Mshrs-1:0] read_out;
-  logic       [WriteTags-1:0] write_busy;
+  logic       [WriteTags-1:0] write_wait;
   logic       [WriteTags-1:0] write_data;
-  logic                       tag_release;
-  link_tag_t                  tag_release_tag;
+  logic                       rsp_done;
+  link_tag_t                  rsp_done_tag;
+  logic                       rsp_abort;
+  link_tag_t                  rsp_abort_tag;
   logic                       ack_valid;
   link_tag_t                  ack_tag;
   logic                       ack_error;
@@ -84,7 +94,8 @@ module tb_al1_rsp_buf_case
   link_rsp_t                  rsp;
   logic       [ LinkBits-1:0] rsp_data;
   logic                       rsp_credit;
-  err_event_t                 err;
+  link_err_t                  abort_err;
+  link_err_t                  beat_err;
 
   al1_rsp_buf #(
       .Mshrs    (Mshrs),
@@ -95,10 +106,12 @@ module tb_al1_rsp_buf_case
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
       .read_out_i       (read_out),
-      .write_busy_i     (write_busy),
+      .write_wait_i     (write_wait),
       .write_data_i     (write_data),
-      .tag_release_o    (tag_release),
-      .tag_release_tag_o(tag_release_tag),
+      .rsp_done_o       (rsp_done),
+      .rsp_done_tag_o   (rsp_done_tag),
+      .rsp_abort_o      (rsp_abort),
+      .rsp_abort_tag_o  (rsp_abort_tag),
       .ack_valid_o      (ack_valid),
       .ack_tag_o        (ack_tag),
       .ack_error_o      (ack_error),
@@ -112,7 +125,8 @@ module tb_al1_rsp_buf_case
       .link_rsp_i       (rsp),
       .link_rsp_data_i  (rsp_data),
       .link_rsp_credit_o(rsp_credit),
-      .err_o            (err)
+      .abort_err_o      (abort_err),
+      .beat_err_o       (beat_err)
   );
 
   longint      now;
@@ -143,11 +157,17 @@ module tb_al1_rsp_buf_case
   longint      tag_filled_at     [     Tags];
   longint      tag_acked_at      [     Tags];
   longint      tag_free_at       [     Tags];
+  bit          tag_atomic        [     Tags];
   bit          read_out_q        [    Mshrs];
   bit          write_busy_q      [WriteTags];
+  bit          write_data_q      [WriteTags];
 
   // buffer model
   line_t       assembling;
+  bit          asm_active;
+  int unsigned asm_next;
+  link_tag_t   cut_tags          [        $];
+  bit          stray_located     [        $];
   int unsigned lines_in_use;
   line_t       completed         [        $];
   line_t       accepted          [        $];
@@ -182,6 +202,8 @@ module tb_al1_rsp_buf_case
   int unsigned write_permille;
   int unsigned unknown_permille;
   int unsigned error_permille;
+  int unsigned atomic_permille;
+  int unsigned cut_permille;
   int unsigned latency_max;
 
   // coverage counters
@@ -191,6 +213,9 @@ module tb_al1_rsp_buf_case
   int unsigned count_unknown;
   int unsigned count_error_lines;
   int unsigned count_blocked;
+  int unsigned count_cuts;
+  int unsigned count_strays;
+  int unsigned count_deferred;
 
   function automatic bit chance(int unsigned per_mille);
     return $urandom_range(999) < per_mille;
@@ -245,21 +270,52 @@ module tb_al1_rsp_buf_case
     tag_free_at[tag]  = now + ReuseGap;
   endfunction
 
-  function automatic bit issue(bit write, int unsigned latency);
+  function automatic response_t issue_response(bit write, bit atomic, int unsigned latency,
+                                               output bit found_one);
     int        found;
     response_t response;
+    response = '{default: 0};
+    found_one = 1'b0;
     found = find_free(write);
-    if (found < 0) return 1'b0;
+    if (found < 0) return response;
+    found_one = 1'b1;
     tag_state[found] = TAG_OUT;
-    if (write) write_busy_q[found-WriteBase] = 1'b1;
-    else read_out_q[found] = 1'b1;
-    response.tag   = link_tag_t'(found);
-    response.ack   = write;
-    response.error = chance(error_permille);
-    response.known = 1'b1;
-    response.data  = random_line();
-    response.ready = now + 2 + longint'(latency);
+    tag_atomic[found] = write && atomic;
+    if (write) begin
+      write_busy_q[found-WriteBase] = 1'b1;
+      write_data_q[found-WriteBase] = atomic;
+    end else begin
+      read_out_q[found] = 1'b1;
+    end
+    response.tag    = link_tag_t'(found);
+    response.ack    = write && !atomic;
+    response.atomic = write && atomic;
+    response.error  = chance(error_permille);
+    response.known  = 1'b1;
+    response.data   = random_line();
+    response.ready  = now + 2 + longint'(latency);
+    return response;
+  endfunction
+
+  function automatic bit issue(bit write, int unsigned latency);
+    response_t response;
+    bit        found;
+    response = issue_response(write, write && chance(atomic_permille), latency, found);
+    if (!found) return 1'b0;
+    if (!response.ack && chance(cut_permille) && cut_allowed()) begin
+      response.cut = $urandom_range(LinkBeats - 1, 1);
+    end
     pending.push_back(response);
+    return 1'b1;
+  endfunction
+
+  // a random cut-off waits until no earlier one is still in the buffer
+  function automatic bit cut_allowed();
+    if (asm_active && assembling.cut) return 1'b0;
+    foreach (pending[i]) if (pending[i].cut != 0) return 1'b0;
+    if (sending && current.cut != 0) return 1'b0;
+    foreach (completed[i]) if (completed[i].cut) return 1'b0;
+    foreach (accepted[i]) if (accepted[i].cut) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -269,6 +325,7 @@ module tb_al1_rsp_buf_case
     found = find_free(write);
     if (found < 0) return 1'b0;
     tag_state[found] = TAG_UNKNOWN;
+    response         = '{default: 0};
     response.tag     = link_tag_t'(found);
     response.ack     = write;
     response.error   = 1'b0;
@@ -293,15 +350,17 @@ module tb_al1_rsp_buf_case
       current = pending[chosen];
       pending.delete(chosen);
       sending   = 1'b1;
-      next_beat = 0;
+      next_beat = current.first;
     end
   endfunction
 
   // inputs for one cycle, driven after the falling edge
   function automatic void drive();
     for (int unsigned i = 0; i < Mshrs; i++) read_out[i] = read_out_q[i];
-    for (int unsigned i = 0; i < WriteTags; i++) write_busy[i] = write_busy_q[i];
-    write_data = '0;
+    for (int unsigned i = 0; i < WriteTags; i++) begin
+      write_wait[i] = write_busy_q[i];
+      write_data[i] = write_data_q[i];
+    end
     rst_n = !in_reset;
 
     // response channel, with noise while idle
@@ -363,11 +422,46 @@ module tb_al1_rsp_buf_case
     tag_done_at[tag]  = now;
   endfunction
 
+  // the line being assembled is cut off by a beat within the credits that does not continue it
+  function automatic void cut_off();
+    bit phantom_free;
+    phantom_free = 1'b1;
+    foreach (completed[i]) if (!completed[i].space) phantom_free = 1'b0;
+    foreach (accepted[i]) if (!accepted[i].space) phantom_free = 1'b0;
+    if (assembling.space && phantom_free) begin
+      // moved to the line without data, which returns the credits when it is freed
+      assembling.space = 1'b0;
+      lines_in_use--;
+      assembling.lenient += assembling.held;
+      credits_allowed += assembling.held;
+      assembling.held = 0;
+    end
+    assembling.error = 1'b1;
+    assembling.done  = now;
+    assembling.cut   = 1'b1;
+    completed.push_back(assembling);
+    complete_tag(int'(assembling.tag));
+    if (tag_atomic[assembling.tag]) acks.push_back('{tag: assembling.tag, error: 1'b1, at: now});
+    cut_tags.push_back(assembling.tag);
+    expect_error(ERR_LINK_BEAT, 1, 1);
+    asm_active = 1'b0;
+    count_cuts++;
+    count_error_lines++;
+  endfunction
+
   function automatic void accept_beat();
     int unsigned tag;
+    bit          continues;
+    bit          last;
     tag = int'(current.tag);
     count_beats++;
     if (!current.known && beat_over) fail("testbench sent an unknown tag beyond the credits");
+
+    continues = asm_active && !current.ack && current.tag == assembling.tag && next_beat == asm_next;
+    if (asm_active && !continues) begin
+      if (beat_over) fail("testbench sent a beat beyond the credits into another response");
+      cut_off();
+    end
 
     if (current.ack) begin
       sending = 1'b0;
@@ -391,58 +485,70 @@ module tb_al1_rsp_buf_case
       return;
     end
 
-    if (next_beat == 0) begin
-      assembling = '{
-          tag: current.tag,
-          error: 1'b0,
-          data_error: 1'b0,
-          space: 1'b0,
-          held: 0,
-          lenient: 0,
-          data: '0,
-          index: '0,
-          done: 0
-      };
-      if (current.known) begin
+    if (!continues && next_beat != 0) begin
+      // a beat that starts nothing while nothing is assembled
+      if (beat_over) fail("testbench sent a stray beat beyond the credits");
+      credits_due++;
+      expect_error(ERR_LINK_BEAT, 1, 1);
+      stray_located.push_back(
+          !tag_complete[tag] && (is_write(tag
+          ) ? write_busy_q[tag-WriteBase] && write_data_q[tag-WriteBase] : read_out_q[tag]));
+      count_strays++;
+    end else if (!continues && !current.known) begin
+      credits_due++;
+      expect_error(ERR_LINK_TAG, 1, 1);
+    end else begin
+      if (!continues) begin
+        assembling = '{
+            tag: current.tag,
+            error: 1'b0,
+            data_error: 1'b0,
+            space: 1'b0,
+            held: 0,
+            lenient: 0,
+            data: '0,
+            index: '0,
+            done: 0,
+            cut: 1'b0
+        };
         assembling.space = lines_in_use < RspLines;
         if (assembling.space) lines_in_use++;
+        asm_active = 1'b1;
       end
-    end
-    assembling.data[next_beat*LinkBits+:LinkBits] = current.data[next_beat*LinkBits+:LinkBits];
-
-    if (!current.known) begin
-      credits_due++;
-      expect_error(ERR_LINK_TAG, int'(next_beat == 0), 1);
-    end else if (beat_over) begin
-      assembling.error = 1'b1;
-      expect_error(ERR_LINK_CREDIT, 1, 1);
-    end else begin
-      // a line without its own space may return its credits at any time
-      if (assembling.space) begin
-        assembling.held++;
-      end else begin
-        assembling.lenient++;
-        credits_allowed++;
-      end
-      if (current.error) begin
+      assembling.data[next_beat*LinkBits+:LinkBits] = current.data[next_beat*LinkBits+:LinkBits];
+      asm_next = next_beat + 1;
+      if (beat_over) begin
         assembling.error = 1'b1;
-        expect_error(ERR_LINK_DATA, int'(!assembling.data_error), 1);
-        assembling.data_error = 1'b1;
+        expect_error(ERR_LINK_CREDIT, 1, 1);
+      end else begin
+        // a line without its own space may return its credits at any time
+        if (assembling.space) begin
+          assembling.held++;
+        end else begin
+          assembling.lenient++;
+          credits_allowed++;
+        end
+        if (current.error) begin
+          assembling.error = 1'b1;
+          expect_error(ERR_LINK_DATA, int'(!assembling.data_error), 1);
+          assembling.data_error = 1'b1;
+        end
       end
     end
 
     next_beat++;
-    if (next_beat == LinkBeats) begin
-      sending = 1'b0;
-      if (current.known) begin
-        assembling.done = now;
-        completed.push_back(assembling);
-        complete_tag(tag);
-        if (assembling.error) count_error_lines++;
-      end else begin
-        count_unknown++;
-        free_tag(tag);
-      end
+    last = next_beat == LinkBeats;
+    if (last || (current.cut != 0 && next_beat == current.cut)) sending = 1'b0;
+    if (last && asm_active) begin
+      asm_active = 1'b0;
+      assembling.done = now;
+      completed.push_back(assembling);
+      complete_tag(tag);
+      if (tag_atomic[tag]) acks.push_back('{tag: current.tag, error: assembling.error, at: now});
+      if (assembling.error) count_error_lines++;
+    end else if (last && !current.known && !current.replay) begin
+      count_unknown++;
+      free_tag(tag);
     end
   endfunction
 
@@ -484,7 +590,8 @@ module tb_al1_rsp_buf_case
   endfunction
 
   function automatic void check_idle_in_reset();
-    if (rsp_credit || fill_valid || ack_valid || tag_release || err.valid) begin
+    if (rsp_credit || fill_valid || ack_valid || rsp_done || rsp_abort || abort_err.valid ||
+        beat_err.valid) begin
       fail("output asserted during reset");
     end
   endfunction
@@ -566,8 +673,8 @@ module tb_al1_rsp_buf_case
         end
         tag_acked[head.tag] = 1'b1;
         tag_acked_at[head.tag] = now;
-        write_busy_q[int'(head.tag)-WriteBase] = 1'b0;
         count_acks++;
+        if (now - head.at > 2) count_deferred++;
         progress = 1'b1;
       end
     end
@@ -575,37 +682,56 @@ module tb_al1_rsp_buf_case
       fail($sformatf("acknowledgement of tag %h not reported", acks[0].tag));
     end
 
-    // tags handed back to the request side
-    if (tag_release) begin
-      int unsigned tag;
-      tag = int'(tag_release_tag);
-      if (tag_state[tag] != TAG_OUT || !tag_complete[tag] || tag_released[tag]) begin
-        fail($sformatf("release of tag %h, which has no complete response", tag_release_tag));
-      end else begin
-        tag_released[tag] = 1'b1;
-        if (is_write(tag)) write_busy_q[tag-WriteBase] = 1'b0;
-        else read_out_q[tag] = 1'b0;
+    // responses seen whole or cut off
+    if (rsp_abort) begin
+      if (cut_tags.size() == 0 || rsp_abort_tag != cut_tags[0]) begin
+        fail($sformatf("cut-off of tag %h, which was not cut off", rsp_abort_tag));
       end
+      release_tag(rsp_abort_tag);
     end
+    if (rsp_done) release_tag(rsp_done_tag);
     for (int unsigned tag = 0; tag < Tags; tag++) begin
       if (tag_state[tag] != TAG_OUT || !tag_complete[tag]) continue;
+      if (!tag_released[tag] && now - tag_done_at[tag] > ReleaseLimit) begin
+        fail($sformatf("tag %h not released after its last beat", tag));
+      end
       if (!is_write(tag)) begin
-        if (!tag_released[tag] && now - tag_done_at[tag] > ReleaseLimit) begin
-          fail($sformatf("read tag %h not released after its last beat", tag));
-        end
         // the MSHR is freed two cycles after its fill enters stage A
         if (tag_released[tag] && tag_filled[tag] && now >= tag_filled_at[tag] + 2) free_tag(tag);
+      end else if (tag_atomic[tag]) begin
+        // an atomic tag is freed once its old line has passed C
+        if (tag_acked[tag] && tag_released[tag] && tag_filled[tag] &&
+            now >= tag_filled_at[tag] + 2) begin
+          free_tag(tag);
+        end
       end else if (tag_acked[tag] && (tag_released[tag] || now >= tag_acked_at[tag] + 4)) begin
         free_tag(tag);
       end
     end
 
     // error events
-    if (err.valid) begin
-      if (err.cause == ERR_NONE || err_seen[err.cause] >= err_max[err.cause]) begin
-        fail($sformatf("unexpected error event %s", err.cause.name()));
+    if (abort_err.valid) begin
+      if (abort_err.cause != ERR_LINK_BEAT || !abort_err.located || cut_tags.size() == 0 ||
+          abort_err.tag != cut_tags[0]) begin
+        fail($sformatf(
+             "cut-off reported as %s located %0b tag %h",
+             abort_err.cause.name(),
+             abort_err.located,
+             abort_err.tag
+             ));
       end
-      err_seen[err.cause]++;
+      if (cut_tags.size() != 0) void'(cut_tags.pop_front());
+      count_error(abort_err.cause);
+    end
+    if (beat_err.valid) begin
+      if (beat_err.cause == ERR_LINK_BEAT) begin
+        if (stray_located.size() == 0) begin
+          fail("stray beat reported with none sent");
+        end else if (beat_err.located != stray_located.pop_front()) begin
+          fail($sformatf("stray beat of tag %h located %0b", beat_err.tag, beat_err.located));
+        end
+      end
+      count_error(beat_err.cause);
     end
 
     if (progress) last_progress = now;
@@ -627,6 +753,25 @@ module tb_al1_rsp_buf_case
       if (chance(read_permille)) void'(issue(1'b0, $urandom_range(latency_max)));
       if (chance(write_permille)) void'(issue(1'b1, $urandom_range(latency_max)));
       if (chance(unknown_permille)) void'(inject_unknown(chance(500), $urandom_range(8)));
+    end
+  endfunction
+
+  function automatic void count_error(err_cause_e cause);
+    if (cause == ERR_NONE || err_seen[cause] >= err_max[cause]) begin
+      fail($sformatf("unexpected error event %s", cause.name()));
+    end
+    err_seen[cause]++;
+  endfunction
+
+  function automatic void release_tag(link_tag_t released);
+    int unsigned tag;
+    tag = int'(released);
+    if (tag_state[tag] != TAG_OUT || !tag_complete[tag] || tag_released[tag]) begin
+      fail($sformatf("release of tag %h, which has no complete response", released));
+    end else begin
+      tag_released[tag] = 1'b1;
+      if (is_write(tag)) write_busy_q[tag-WriteBase] = 1'b0;
+      else read_out_q[tag] = 1'b0;
     end
   endfunction
 
@@ -656,6 +801,9 @@ module tb_al1_rsp_buf_case
     accepted.delete();
     acks.delete();
     sending = 1'b0;
+    asm_active = 1'b0;
+    cut_tags.delete();
+    stray_located.delete();
     force_over = 0;
     l2_credits = Credits;
     lines_in_use = 0;
@@ -669,7 +817,10 @@ module tb_al1_rsp_buf_case
       tag_free_at[tag] = now;
     end
     for (int unsigned i = 0; i < Mshrs; i++) read_out_q[i] = 1'b0;
-    for (int unsigned i = 0; i < WriteTags; i++) write_busy_q[i] = 1'b0;
+    for (int unsigned i = 0; i < WriteTags; i++) begin
+      write_busy_q[i] = 1'b0;
+      write_data_q[i] = 1'b0;
+    end
     last_progress = now;
   endfunction
 
@@ -756,6 +907,8 @@ module tb_al1_rsp_buf_case
     fill_permille = 1000;
     bank_delay_max = 2;
     error_permille = 0;
+    atomic_permille = 0;
+    cut_permille = 0;
     issuing = 1'b0;
   endtask
 
@@ -856,12 +1009,70 @@ module tb_al1_rsp_buf_case
     drain("burst after reset");
   endtask
 
+  // A response is cut off by a beat that does not continue it. The cut-off line completes with the
+  // error flag, and the beat is then taken as if nothing were assembled.
+  task automatic test_cut(int unsigned variant);
+    response_t first;
+    response_t second;
+    bit        found;
+    string     where;
+    where = $sformatf("cut-off %0d", variant);
+    directed_defaults();
+    if (variant == 9) begin
+      hold_fills = 1'b1;
+      issue_reads(RspLines - 1, where);
+    end
+    if (variant != 8) begin
+      first = issue_response(variant inside {6, 7}, 1'b1, 0, found);
+      if (!found) fail($sformatf("%s: no free tag", where));
+      first.cut = variant % 2 == 0 ? 1 : LinkBeats - 1;
+      pending.push_back(first);
+    end
+    case (variant)
+      0, 7, 9: void'(issue(1'b0, 0));
+      1, 6: void'(issue(1'b1, 0));
+      2: void'(inject_unknown(1'b0, 0));
+      3: void'(inject_unknown(1'b1, 0));
+      4: begin
+        // the L2 starts the same response again
+        second = first;
+        second.known = 1'b0;
+        second.replay = 1'b1;
+        second.cut = 0;
+        pending.push_back(second);
+      end
+      5: begin
+        // beat 1 of another outstanding read, then that read whole
+        second = issue_response(1'b0, 1'b0, 0, found);
+        second.first = 1;
+        second.cut = 2;
+        pending.push_back(second);
+        second.first = 0;
+        second.cut   = 0;
+        pending.push_back(second);
+      end
+      8: begin
+        // no cut-off: later beats of an unknown tag while nothing is assembled
+        void'(inject_unknown(1'b0, 0));
+        pending[$].first = 1;
+      end
+      default: ;
+    endcase
+    if (variant == 9) begin
+      wait_until_blocked(where, 1'b1);
+      run(20);
+    end
+    drain(where);
+  endtask
+
   task automatic test_random();
     directed_defaults();
     l2_in_order = 1'b0;
     issuing = 1'b1;
     unknown_permille = 8;
     error_permille = 30;
+    atomic_permille = 300;
+    cut_permille = 20;
     for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
       if (cycle % PhaseCycles == 0) begin
         fill_permille = 50 + 950 * $urandom_range(3) / 3;
@@ -904,6 +1115,9 @@ module tb_al1_rsp_buf_case
     count_unknown = 0;
     count_error_lines = 0;
     count_blocked = 0;
+    count_cuts = 0;
+    count_strays = 0;
+    count_deferred = 0;
     hold_fills = 1'b0;
     hold_banks = 1'b0;
     fill_budget = -1;
@@ -927,13 +1141,17 @@ module tb_al1_rsp_buf_case
     test_over_ack();
     $display("tb_al1_rsp_buf LinkBytes=%0d cycle %0d: reset", LinkBytes, now);
     test_reset();
+    for (int unsigned variant = 0; variant < 10; variant++) begin
+      $display("tb_al1_rsp_buf LinkBytes=%0d cycle %0d: cut-off %0d", LinkBytes, now, variant);
+      test_cut(variant);
+    end
     $display("tb_al1_rsp_buf LinkBytes=%0d cycle %0d: random", LinkBytes, now);
     test_random();
 
     $display(
-        "tb_al1_rsp_buf LinkBytes=%0d: %0d beats, %0d fills, %0d acks, %0d unknown, %0d error lines, %0d cycles out of credits",
+        "tb_al1_rsp_buf LinkBytes=%0d: %0d beats, %0d fills, %0d acks, %0d unknown, %0d error lines, %0d cycles out of credits, %0d cut-offs, %0d stray beats, %0d deferred acks",
         LinkBytes, count_beats, count_fills, count_acks, count_unknown, count_error_lines,
-        count_blocked);
+        count_blocked, count_cuts, count_strays, count_deferred);
     for (int unsigned c = 0; c < Causes; c++) begin
       if (err_seen[c] != 0) begin
         $display("tb_al1_rsp_buf LinkBytes=%0d: %0d %s events", LinkBytes, err_seen[c],
@@ -941,7 +1159,8 @@ module tb_al1_rsp_buf_case
       end
     end
     if (count_fills < Cycles / 20 || count_acks < Cycles / 50 || count_unknown == 0 ||
-        count_error_lines == 0 || count_blocked == 0) begin
+        count_error_lines == 0 || count_blocked == 0 || count_cuts < 20 || count_strays == 0 ||
+        count_deferred == 0) begin
       fail("random traffic too thin to test the buffer");
     end
     done_o = 1'b1;
