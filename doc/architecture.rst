@@ -170,7 +170,7 @@ Admission
 Stage A admits at most one operation per cycle, in this order of priority:
 
 #. a fill, when it is the fill's turn or the front side cannot go,
-#. an urgent store-path operation (system release, invalidate, deferred phase flip, or a drain
+#. an urgent store-path operation (invalidate, system release, deferred phase flip, or a drain
    that is overdue),
 #. an urgent sweeper visit, unless the front side offers an acquire or a release that can go,
 #. the front side,
@@ -437,8 +437,11 @@ is counted once per entry, in its phase at the time it first joins the entry. Wh
 request is sent, the entry's wave mask and phase vector are written into a tracking table indexed
 by write tag. An acknowledgement reads the table a cycle later and decrements the counter of each
 listed wave in its recorded phase. An acknowledgement with the error flag also sets those phases'
-error bits and queues the line for an invalidate operation (a 16-entry FIFO), because a resident
-copy may hold bytes that the L2 never took.
+error bits and queues the line for an invalidate operation, because a resident
+copy may hold bytes that the L2 never took. The queue entry also carries the write tag, which
+the link keeps out of the free pool until the invalidate is admitted at A. The queue has one entry
+per write tag, so it cannot overflow, however many error acknowledgements arrive while stage A is
+busy.
 
 Release sequencing
 ~~~~~~~~~~~~~~~~~~
@@ -486,8 +489,10 @@ independent of the acquire lane.
 Store-path operations
 ~~~~~~~~~~~~~~~~~~~~~
 
-The store path offers one internal operation at a time to stage A, chosen in this order: system
-release, invalidate after a failed write, overdue drain, deferred phase flip, ordinary drain. All
+The store path offers one internal operation at a time to stage A, chosen in this order:
+invalidate after a failed write, system release, overdue drain, deferred phase flip, ordinary
+drain. The invalidate goes first because it needs no outbound queue place, while a system release
+may wait for one behind a request that waits for the write tag the invalidate holds. All
 but the ordinary drain are urgent.
 
 L2 link
@@ -504,8 +509,11 @@ four-entry write-data queue has room for a message with data. The request leaves
 output.
 
 A read uses the tag ``{0, MSHR index}``. Writes and system messages take the lowest free tag
-``{1, index}`` from the write tag pool. A read tag is freed when its whole response has been seen,
-and a write tag when its acknowledgement arrives.
+``{1, index}`` from the write tag pool. A read tag is freed when its whole response has been seen
+or cut off. A write tag stops counting as outstanding on the same events, but it returns to the
+pool only when its acknowledgement has been passed to the write tracking, or for a returning
+atomic when its old line has passed C. A write, reduction or atomic acknowledged with the error
+flag also stays out of the pool until its invalidate is admitted at A.
 
 The write-data channel sends each queued message's ``LinkBeats`` beats in request order, one beat
 per cycle while it holds a write-data credit, reading the entry's data and byte mask by beat. The
@@ -529,7 +537,15 @@ acknowledgement or a dropped beat is returned at once. Credits go back one per c
 
    * - Beat
      - Handling
-   * - unknown tag, or a data beat that does not continue the response being assembled
+   * - beat within the credits that does not continue the response being assembled
+     - The response is cut off. It is queued as a fill with the error flag on the extra line
+       without data when that line is free, taking its credited beat count along, so its own line
+       is free for this beat. Otherwise it stays on its own line. ``LINK_BEAT`` is reported with
+       the tag of the cut-off response, and the beat is classified again as if nothing were being
+       assembled.
+   * - data beat within the credits with a nonzero index while nothing is assembled
+     - The beat is dropped, its credit is returned and ``LINK_BEAT`` is reported.
+   * - unknown tag
      - The beat is dropped, its credit is returned and ``LINK_TAG`` is reported.
    * - arrives while the L2 holds no credit
      - No credit is returned, the data are not stored and ``LINK_CREDIT`` is reported. A data
@@ -551,7 +567,17 @@ at or above ``Waves``, then for atomics an opcode above 7, a mask that is not wh
 atomic takes a return entry and comes back in order with the error flag and zero data. An illegal
 acquire or release completes on its lane with the error flag. Any other illegal request reports
 its cause and line to the register block at C, which sets the sticky status and raises ``irq_o``
-when enabled. Link errors reach the register block from the response buffer with line address 0.
+when enabled. Link errors reach the register block from the response buffer one cycle after the
+beat, as a cause and a tag. The top level looks up the line of a ``LINK_BEAT`` tag in the MSHR
+line array or the atomic tag table, which still hold it then, and reports every other link error
+with line address 0. A cut-off and the beat that caused it can report in the same cycle, so the
+register block takes two link events per cycle and records the cut-off first.
+
+The tracking of a cut-off returning atomic needs an acknowledgement in the same cycle as the beat
+that cut it off, which may be an acknowledgement itself. The cut-off one is reported first,
+because the atomic's write tag can be freed soon after, and the other waits one cycle in a
+deferred register. That register is empty again by the next data beat, since an acknowledgement
+beat never starts an assembly.
 
 ``rst_ni`` resets every control register, including the valid bits and the pseudo-LRU trees,
 which are flops. A reset therefore empties the cache in one cycle, and the first cycle after

@@ -361,7 +361,11 @@ returns one credit in every cycle in which ``link_req_credit_i`` is high.
      - acknowledgement
 
 A read uses the tag ``{0, MSHR index}``. Every other kind uses a tag ``{1, index}`` from a pool of
-``WriteTags`` tags. A tag is not reused before its response has completed.
+``WriteTags`` tags. A tag is not reused before its response has completed. A write, reduction or
+atomic whose response carries the error flag also keeps its tag until the invalidate of its line
+has entered the pipeline (see Errors), so the request channel can pause while every write tag is
+held this way. A response carries the error flag when it is an acknowledgement with the flag, an
+atomic data response with the flag on any beat, or a response cut off by a non-continuing beat.
 
 Write-data channel
 ~~~~~~~~~~~~~~~~~~
@@ -382,11 +386,65 @@ Responses for different tags come in any order.
 
 The L1 raises ``link_rsp_credit_o`` for one cycle per credit it returns. It returns the credit of
 a data beat when the beat's buffer space is free again, and the credit of an acknowledgement at
-once. A beat with an unknown tag is dropped and its credit is returned. A beat that arrives when the
-L2 holds no credit returns no credit, so one fault does not inflate the L2's credit count for good.
-Its data are dropped and its line completes with the error flag to every waiting load. An
-acknowledgement that arrives beyond the credits is taken as an acknowledgement with the error
-flag, so its wave's release completes with the error flag instead of waiting forever.
+once.
+
+Faulty beats
+~~~~~~~~~~~~
+
+The L1 copes with an L2 that breaks the rules above, so that nothing waits forever and no credit
+is lost. The terms below are used in the table.
+
+* A beat is within the credits when the L2 held a credit as it sent the beat.
+* An outstanding data tag is the tag of a read or of a returning atomic whose response has not yet
+  completed or been cut off. An outstanding acknowledgement tag is the tag of any other
+  write-pool request whose acknowledgement has not arrived.
+* A data response is being assembled from its beat 0 until its last beat, or until it is cut off.
+* A non-continuing beat is a beat within the credits that arrives while a data response is being
+  assembled and is not the next beat of that response. It may have another tag, be an
+  acknowledgement, or have the same tag with a beat index other than the next one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Beat
+     - Outcome
+     - Cause and line recorded
+   * - non-continuing beat
+     - The response being assembled is cut off. It completes at once as a data response with the
+       error flag, and its tag stops being outstanding. The beat itself is then handled in the same
+       cycle as if nothing were being assembled. Beat 0 of an outstanding data tag starts a new
+       response, an acknowledgement of an outstanding tag is taken as an acknowledgement, and
+       any other beat follows the rows below.
+     - ``ERR_LINK_BEAT``, line of the cut-off response
+   * - data beat within the credits with a nonzero beat index while nothing is being assembled
+     - dropped, credit returned at once
+     - ``ERR_LINK_BEAT``, line of its tag if that is an outstanding data tag, otherwise 0
+   * - beat 0 of a data response, or an acknowledgement, whose tag is not outstanding for its kind
+     - dropped, credit returned at once
+     - ``ERR_LINK_TAG``, line 0
+   * - beat beyond the credits
+     - No credit is returned. A data beat that continues the response being assembled, or beat 0
+       of an outstanding data tag while nothing is being assembled, is taken without its data and
+       that response completes with the error flag. An acknowledgement of an outstanding tag is
+       taken as an acknowledgement with the error flag. Any other such beat is dropped. A beat
+       beyond the credits never cuts off a response.
+     - ``ERR_LINK_CREDIT``, line 0
+
+A cut-off response is handled like any data response with the error flag. Every load and
+returning atomic waiting for it gets the error flag, nothing is installed, and the MSHR of a read
+or the write tag of an atomic is freed as for any error fill. Its buffer space is freed, and one
+credit is returned for each of its beats that was received within the credits, when that space is
+free again. A cut-off returning atomic counts as acknowledged with the error flag. Because the
+cut-off tag is no longer outstanding, a beat with that tag that arrives from the cutting beat on,
+until the tag is used by a new request, is dropped. Beat 0 reports ``ERR_LINK_TAG`` and any other
+beat ``ERR_LINK_BEAT`` with line 0. Responses that are not cut off carry on normally.
+
+The buffer keeps one extra line without data. A cut-off response moves there when it is free, so
+its own line can take the next response in the same cycle. When two responses are cut off before
+the fill of the first has passed stage A, the second keeps its line until its own fill has passed.
+A data response that then starts while every line is taken completes with the error flag, and if
+the extra line is also taken it is dropped with ``ERR_LINK_CREDIT``.
 
 Duties of the L2
 ~~~~~~~~~~~~~~~~
@@ -413,9 +471,13 @@ L1 invalidates the line through an internal operation, so a load accepted within
 acknowledgement may still return the bytes of the failed write, and later loads read the L2. The
 first release of each wave that took part in the write to complete after the acknowledgement
 carries the error flag. A release of that wave that is queued behind it may carry the flag as
-well. A beat with an
-unknown tag or beyond the granted credits sets the sticky error status, and a line that lost a beat
-completes with the error flag to every waiting load.
+well. A returning atomic whose response carries the error flag counts as a write acknowledged with
+the error flag. The write tag of such a write stays in use until its invalidate operation has
+entered the pipeline.
+
+A faulty response beat sets the sticky error status with ``ERR_LINK_TAG``, ``ERR_LINK_CREDIT`` or
+``ERR_LINK_BEAT`` as given under Faulty beats, and raises ``irq_o`` when the interrupt is enabled.
+A line that lost a beat, or was cut off, completes with the error flag to every waiting load.
 
 Targets
 -------

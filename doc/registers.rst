@@ -192,7 +192,7 @@ Error status
 ``ERR_STATUS`` holds one sticky bit per error cause. Bit *n* is set when an error with cause code
 *n* is reported, and it stays set until software writes 1 to it. Writing 0 leaves a bit unchanged.
 An error reported in the same cycle as a write that clears its bit leaves the bit set. The cause
-codes are listed below. Bit 0 and bits 31:12 are reserved.
+codes are listed below. Bit 0 and bits 31:13 are reserved.
 
 .. list-table:: ERR_STATUS (0x020), write 1 to clear
    :header-rows: 1
@@ -230,11 +230,14 @@ codes are listed below. Bit 0 and bits 31:12 are reserved.
      - A write acknowledgement from L2 with the error flag.
    * - 10
      - ``LINK_TAG``
-     - A response beat whose tag matches no outstanding request, or a data beat that does not
-       continue the response being assembled.
+     - A response beat 0 or acknowledgement whose tag matches no outstanding request.
    * - 11
      - ``LINK_CREDIT``
      - A response beat that arrived while L2 held no response credit.
+   * - 12
+     - ``LINK_BEAT``
+     - A data response cut off by a beat that does not continue it, or a data beat with a nonzero
+       beat index while no response is being assembled.
 
 The front-side causes (bits 1 to 7) are reported only for requests that do not answer on a port of
 their own. An illegal load returns with the error flag, and an illegal acquire or release completes
@@ -243,8 +246,14 @@ on its lane with the error flag, without setting the status.
 ``ERR_INFO``, ``ERR_LINE_LO`` and ``ERR_LINE_HI`` record the first error after the status was clear.
 They are written when an error is reported while every ``ERR_STATUS`` bit is clear (after this
 cycle's write-one-to-clear), and they hold their value until that happens again. When a pipeline
-error and a link error are reported in the same cycle, the pipeline error is recorded. Link errors
-record line address 0, because the link does not keep the address of its outstanding requests.
+error and a link error are reported in the same cycle, the pipeline error is recorded. A beat that
+cuts off a response can report a cause of its own in the same cycle (for example ``LINK_TAG``).
+Both status bits are set, and ``LINK_BEAT`` of the cut-off response is the one recorded.
+
+Link errors record line address 0, except ``LINK_BEAT``. For a cut-off response it records the
+line of the cut-off read or returning atomic. For a stray data beat it records the line of the
+beat's tag when that is a read or returning atomic still waiting for its response, and 0
+otherwise.
 
 .. list-table:: ERR_INFO (0x024), read-only
    :header-rows: 1

@@ -152,11 +152,11 @@ the whole target took about 8 minutes on one thread per run.
   design before the atomic unit was merged left M017 (a reset value in the return path) and M026
   (a sweeper debt compare) surviving, beyond the two waived equivalent mutants in
   `dv/mutants_waived.txt`, and several rows did not build because that machine ran out of memory.
-- A data beat that does not continue the response being assembled is dropped, and that response
-  then never completes. Only an L2 that breaks the link protocol can cause it.
-- The invalidate queue after write errors holds one entry per write tag. A storm of error
-  acknowledgements that outruns the internal invalidate operations would overflow it, which an
-  assertion reports.
+- The response buffer keeps one extra line without data for responses that are cut off by a beat
+  that does not continue them. A second cut-off while the fill of the first still waits for stage
+  A keeps its own line, and a response that then starts while every line is taken completes with
+  the error flag, or is dropped and never completes if the extra line is taken as well. Only an
+  L2 that breaks the link protocol twice in quick succession can cause it.
 - The atomic tests inject no link errors, and a returning atomic that gets a data error is not
   tested. There is no reset test with atomics in flight.
 - CI takes longer than the ten minutes aimed at. On 8 cores `make lint test` took about 11
