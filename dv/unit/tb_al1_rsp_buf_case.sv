@@ -509,7 +509,7 @@ module tb_al1_rsp_buf_case
             data: '0,
             index: '0,
             done: 0,
-            cut: 1'b0
+            cut: current.cut != 0
         };
         assembling.space = lines_in_use < RspLines;
         if (assembling.space) lines_in_use++;
@@ -879,6 +879,10 @@ module tb_al1_rsp_buf_case
     force_over = 0;
     waited = 0;
     do begin
+      // an abandoned response is cut off only by a later beat
+      if (asm_active && assembling.cut && !sending && pending.size() == 0) begin
+        void'(inject_unknown(1'b1, 0));
+      end
       step();
       tags_busy = 1'b0;
       for (int unsigned tag = 0; tag < Tags; tag++) begin
