@@ -1,11 +1,11 @@
 EPOCH_TESTS := remote_flag fill_before_acquire secondary_newer epoch_wrap dr5_sys_release \
-  dr7_release_pair dr11_acquire_miss dr12_release_burst sweep_slots epoch_random
+  dr7_release_pair dr11_acquire_miss dr12_release_burst sweep_slots epoch_random epoch_window
 
 # Extra testbench builds with swept parameters, one word each: name:design build:overrides:tests,
 # with commas between overrides and between tests. The short list runs in make test and covers
 # every swept value together with the two default builds; make sweep runs the full list.
 SWEEP_SHORT := \
-  wide_e4:large:-GWays=2,-GEpochW=4,-GWaves=64:dr11_acquire_miss,epoch_wrap \
+  wide_e4:large:-GWays=2,-GEpochW=4,-GWaves=64:dr11_acquire_miss,epoch_wrap,epoch_window \
   small_e16:small:-GEpochW=16,-GWays=16,-GMshrs=4,-GWaves=2:epoch_random,random_mix
 
 SWEEP_ALL := $(SWEEP_SHORT) \

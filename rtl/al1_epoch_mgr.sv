@@ -223,6 +223,14 @@ module al1_epoch_mgr
   `AL1_ASSERT(DebtNoOverflow, debt_added >= debt_q)
   `AL1_ASSERT(SweepUrgentIsValid, sweep_urgent_o |-> sweep_valid_o)
 
+  // Loads are held once the debt is urgent, and loads already past A can tag one more advance,
+  // so the debt never passes this bound. It stands for the ages of the lines not yet visited.
+  `AL1_ASSERT(DebtBounded, 32'(debt_q) <= UrgentDebt - 1 + 2 * Sets)
+
+  // an acquire that finds the lane drained is on it in the next cycle
+  `AL1_ASSERT(AcqNextCycle, acq_push && acq_count == CountW'(acq_pop) |=> acq_cpl_valid_o &&
+              acq_cpl_o == $past(acq_push_cpl))
+
   // every acquire epoch stays younger than the retire threshold
   for (genvar w = 0; w < Waves; w++) begin : g_window
     `AL1_ASSERT(WaveEpochInWindow, epoch_w_t'(epoch_q - wave_epoch_q[w]) < epoch_w_t'(RetireAge))

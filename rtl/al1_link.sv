@@ -316,6 +316,25 @@ module al1_link
       tag_free_i |-> 32'(tag_free_index_i) < WriteTags && write_busy_all[tag_free_index_i] && write_data_all[tag_free_index_i])
   `AL1_ASSERT_NEVER(TagFreeTwice, tag_free_i && tag_release && tag_release_tag == write_tag(
                     tag_free_index_i))
+  `AL1_ASSERT(WriteTagHandedOnce, send && head_needs_tag |-> !write_busy_all[write_free_index])
+
+`ifndef SYNTHESIS
+  // write tags handed out less those released or freed, against the busy bits
+  logic [LinkIdxW:0] write_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_held_q <= '0;
+    end else begin
+      write_held_q <= write_held_q + (LinkIdxW + 1)'(send && head_needs_tag)
+          - (LinkIdxW + 1)'(tag_release && tag_release_tag[LinkTagW-1])
+          - (LinkIdxW + 1)'(tag_free_i);
+    end
+  end
+
+  `AL1_ASSERT(WriteTagsConserved, 32'(write_held_q) == $countones(write_busy_q))
+`endif
+
   `AL1_ASSERT(WdBeatKnown, link_wd_valid_o |-> !$isunknown({link_wd_mask_o, link_wd_last_o}))
   `AL1_ASSERT(ReqKnown, link_req_valid_o |-> !$isunknown(link_req_o))
 

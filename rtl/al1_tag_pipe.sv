@@ -82,6 +82,7 @@ module al1_tag_pipe
   localparam int unsigned TagW = LineAddrW - SetBits;
   localparam int unsigned TreeBits = Ways - 1;
   localparam int unsigned RetireAge = 1 << (EpochW - 2);
+  localparam int unsigned HalfRange = 1 << (EpochW - 1);
 
   // bank schedule offsets from the admitting cycle
   localparam int unsigned ReadFirst = 3;
@@ -713,5 +714,10 @@ module al1_tag_pipe
   `AL1_ASSERT(InstallOnlyFill, c_install |-> c_fill)
   `AL1_ASSERT(FillOpenNeedsNoError, c_fill && c_fill_open_i |-> !c_op_q.rsp_error)
   `AL1_ASSERT(WaveAgeBelowRetire, c_front && !c_op_q.illegal |-> c_wave_age < age_t'(RetireAge))
+
+  // every valid way read at C is younger than half the counter range
+  for (genvar w = 0; w < Ways; w++) begin : g_line_window
+    `AL1_ASSERT(LineEpochInWindow, c_lookup && c_valid[w] |-> c_age[w] < age_t'(HalfRange))
+  end
 
 endmodule

@@ -393,6 +393,67 @@ task automatic test_epoch_random();
   u_coal.set_backpressure(0, 0, 0, 0);
 endtask
 
+// Wraparound under continuous acquires with lines resident in every set. The epoch monitor checks
+// every line read at C. Probes look up random sets, so many lines are read again only several
+// advances after they were installed. The pipe is left idle between steps first, then kept busy.
+task automatic test_epoch_window();
+  int unsigned steps = EpochW > 8 ? 200 : 3 << EpochW;
+  int unsigned probes = Sets < 16 ? Sets : 16;
+  logic [ApbDataW-1:0] advances_start;
+  logic [ApbDataW-1:0] advances_end;
+  logic [ApbDataW-1:0] sweeps_start;
+  logic [ApbDataW-1:0] sweeps_end;
+  longint unsigned checked_start;
+
+  // a line in every way of every set
+  u_l2.set_fixed_latency(8);
+  for (int unsigned tag = 0; tag < Ways; tag++) begin
+    for (int unsigned set = 0; set < Sets; set++) begin
+      while (u_coal.queued() > 4) @(posedge clk);
+      void'(send_load(epoch_wave(set), line_at(set, tag)));
+    end
+  end
+  wait_quiet();
+  apb_read(ApbCntAdvance, advances_start);
+  apb_read(ApbCntSweep, sweeps_start);
+  checked_start = u_epoch_monitor.lines_checked;
+
+  for (int unsigned busy = 0; busy < 2; busy++) begin
+    if (busy != 0) u_l2.set_random_latency(5, 60);
+    for (int unsigned step = 0; step < steps; step++) begin
+      int unsigned w = epoch_wave(step);
+      while (u_coal.queued() > 4) @(posedge clk);
+      void'(send_load(w, fresh_line()));
+      void'(send_acquire(epoch_wave(step + 1), scope_e'(step % 3)));
+      for (int unsigned k = 0; k < probes; k++) begin
+        int unsigned set = $urandom_range(Sets - 1, 0);
+        int unsigned tag = $urandom_range(Ways, 0);
+        if (busy != 0) while (u_coal.queued() > 6) @(posedge clk);
+        if (busy != 0 && k % 4 == 1) begin
+          void'(send_store(epoch_wave(w + k), line_at(set, tag), random_mask()));
+        end else begin
+          void'(send_load(epoch_wave(w + k), line_at(set, tag)));
+        end
+        if (busy != 0 && k % 4 == 3) void'(send_acquire(epoch_wave(w + k + 1)));
+      end
+      if (busy == 0) wait_quiet();
+    end
+    wait_quiet();
+  end
+
+  apb_read(ApbCntAdvance, advances_end);
+  apb_read(ApbCntSweep, sweeps_end);
+  $display("%0d epoch advances, %0d sweeper slots and %0d valid ways checked at C at %0d-bit epochs",
+           advances_end - advances_start, sweeps_end - sweeps_start,
+           u_epoch_monitor.lines_checked - checked_start, EpochW);
+  if (EpochW <= 8 && advances_end - advances_start < (4 << EpochW)) begin
+    u_ref.fail("the epoch counter did not wrap four times");
+  end
+  if (sweeps_end == sweeps_start) u_ref.fail("the sweeper took no slot");
+  if (u_epoch_monitor.lines_checked == checked_start) u_ref.fail("no valid way was read at C");
+  figure("epoch_window_acquire_latency_max_cycles", real'(u_ref.acq_max_latency), 4.0, 1);
+endtask
+
 task automatic run_epoch_test(string name, output bit found);
   found = 1'b1;
   case (name)
@@ -406,6 +467,7 @@ task automatic run_epoch_test(string name, output bit found);
     "dr12_release_burst": test_dr12_release_burst();
     "sweep_slots": test_sweep_slots();
     "epoch_random": test_epoch_random();
+    "epoch_window": test_epoch_window();
     default: found = 1'b0;
   endcase
 endtask

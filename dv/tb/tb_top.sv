@@ -207,6 +207,23 @@ module tb_top
       .l2_errors_i(l2_errors)
   );
 
+  tb_epoch_monitor #(
+      .EpochW(EpochW),
+      .Waves (Waves),
+      .Mshrs (Mshrs),
+      .Ways  (Ways)
+  ) u_epoch_monitor (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .epoch_i(u_dut.u_epoch_mgr.epoch_q),
+      .wave_epoch_i(u_dut.u_epoch_mgr.wave_epoch_q),
+      .mshr_open_i(u_dut.u_mshr.open_q),
+      .mshr_epoch_i(u_dut.u_mshr.epoch_q),
+      .c_lookup_i(u_dut.u_tag_pipe.c_lookup),
+      .c_way_valid_i(u_dut.u_tag_pipe.c_valid),
+      .c_way_epoch_i(u_dut.u_tag_pipe.c_epoch)
+  );
+
   // register port idle
   initial begin
     apb_psel = 1'b0;
