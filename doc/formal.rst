@@ -12,8 +12,26 @@ Each harness instantiates one unit with the sizes given in the table. The unit i
 ``SYNTHESIS`` defined, so its own concurrent assertions are left out, and the harness states the
 properties as immediate assertions. Its inputs are constrained to the legal protocol by
 assumptions, and shadow state in the harness keeps the history that a property needs. Reset is
-asserted in the first cycle. Every property is also a concurrent assertion in the RTL, which runs
-in every top-level test.
+asserted in the first cycle.
+
+The RTL carries the same rules as concurrent assertions, which run in every top-level test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Concurrent assertions
+   * - ``link_pool``
+     - ``WriteTagHandedOnce``, ``WriteTagsConserved``, ``ReleaseOfBusyTag``, ``TagFreeTwice``,
+       ``ReqCreditsBounded``, ``WdCreditsBounded`` (``al1_link``), ``L2CreditsBounded``,
+       ``CreditsConserved`` (``al1_rsp_buf``)
+   * - ``epoch_window``, ``epoch_window_line``
+     - ``WaveEpochInWindow``, ``DebtBounded`` (``al1_epoch_mgr``), ``LineEpochInWindow``
+       (``al1_tag_pipe``)
+   * - ``epoch_acquire``
+     - ``AcqNextCycle`` (``al1_epoch_mgr``)
+   * - ``epoch_release``
+     - none yet, because the bound holds only while deferred flips are admitted at once
 
 The link harness models stage C and the L2. Stage C reserves and pushes messages as the outbound
 queue expects them, reads reuse an MSHR index only after its fill was taken, and the atomic unit
