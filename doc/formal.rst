@@ -121,3 +121,5 @@ at most one, and that every wave epoch, every open MSHR and every valid way read
 than half the counter range. The test ``epoch_window`` fills every way of every set, then runs
 acquires with misses and random probes of the resident lines, first with the pipe idle between
 steps and then busy. It also runs on the sweep build ``wide_e4`` (256 sets at 4-bit epochs).
+The monitor, the test and the new concurrent assertions have not yet been run in simulation, and
+the check that the monitor fails with the sweeper disabled has not been run either.
