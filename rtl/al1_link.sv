@@ -356,6 +356,28 @@ module al1_link
       HoldTwice,
       ack_valid_o && ack_error_o && write_payload_all[ack_tag_o[LinkIdxW-1:0]] && write_hold_all[ack_tag_o[LinkIdxW-1:0]])
   `AL1_ASSERT(WaitImpliesBusy, (write_wait_q & ~write_busy_q) == '0)
+  `AL1_ASSERT_NEVER(TagFreeTwice, tag_free_i && ack_valid_o && ack_tag_o == write_tag(
+                    tag_free_index_i) && !write_data_all[tag_free_index_i])
+  `AL1_ASSERT(WriteTagHandedOnce,
+              send && head_needs_tag |-> !write_busy_all[write_free_index] && !write_hold_all[write_free_index])
+
+`ifndef SYNTHESIS
+  // write tags handed out less those acknowledged or freed, against the busy bits
+  logic [LinkIdxW:0] write_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_held_q <= '0;
+    end else begin
+      write_held_q <= write_held_q + (LinkIdxW + 1)'(send && head_needs_tag)
+          - (LinkIdxW + 1)'(ack_valid_o && !write_data_all[ack_tag_o[LinkIdxW-1:0]])
+          - (LinkIdxW + 1)'(tag_free_i);
+    end
+  end
+
+  `AL1_ASSERT(WriteTagsConserved, 32'(write_held_q) == $countones(write_busy_q))
+`endif
+
   `AL1_ASSERT(WdBeatKnown, link_wd_valid_o |-> !$isunknown({link_wd_mask_o, link_wd_last_o}))
   `AL1_ASSERT(ReqKnown, link_req_valid_o |-> !$isunknown(link_req_o))
 
