@@ -88,6 +88,7 @@ module tb_l2_model
   int unsigned                read_error_permille = 0;
   int unsigned                ack_error_permille = 0;
   int unsigned                unknown_tag_permille = 0;
+  logic        [         7:0] error_kinds = '1;
   int unsigned                read_tags = 1 << LinkIdxW;
   int unsigned                write_tags = 1 << LinkIdxW;
   bit                         overcredit_armed = 1'b0;
@@ -166,6 +167,11 @@ module tb_l2_model
 
   task automatic set_ack_error_rate(int permille);
     ack_error_permille = permille;
+  endtask
+
+  // data and acknowledgement errors go only to the request kinds whose bit is set
+  task automatic set_error_kinds(logic [7:0] kinds);
+    error_kinds = kinds;
   endtask
 
   task automatic set_unknown_tag_rate(int permille);
@@ -490,7 +496,7 @@ module tb_l2_model
     send_at    = (entry.min_rsp_at > cycle) ? entry.min_rsp_at : cycle;
     case (entry.kind)
       LINK_READ: begin
-        error = chance(read_error_permille);
+        error = error_kinds[entry.kind] && chance(read_error_permille);
         if (error) begin
           read_errors_injected++;
           queue_response(entry.tag, 1'b1, 1'b1, '0, send_at);
@@ -505,7 +511,7 @@ module tb_l2_model
         end
       end
       LINK_WRITE, LINK_REDUCE: begin
-        error = chance(ack_error_permille);
+        error = error_kinds[entry.kind] && chance(ack_error_permille);
         if (error) begin
           // the failed write is reported with its data so the checker can drop it
           ack_errors_injected++;
@@ -541,9 +547,17 @@ module tb_l2_model
         queue_response(entry.tag, 1'b0, error, '0, send_at);
       end
       LINK_ATOMIC: begin
-        error = chance(read_error_permille);
+        error = error_kinds[entry.kind] && chance(read_error_permille);
         if (error) begin
+          // not performed: reported with its operands, like a failed write
           read_errors_injected++;
+          wr_valid_o  <= 1'b1;
+          wr_line_o   <= entry.line;
+          wr_mask_o   <= entry.mask;
+          wr_data_o   <= entry.data;
+          wr_remote_o <= 1'b0;
+          wr_failed_o <= 1'b1;
+          used_write = 1'b1;
           queue_response(entry.tag, 1'b1, 1'b1, '0, send_at);
         end else begin
           old    = peek(entry.line);
