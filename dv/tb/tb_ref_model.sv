@@ -170,6 +170,33 @@ module tb_ref_model
   write_msg_q_t write_order[line_addr_t];
   amo_class_t atomic_class[longint];
   int unsigned l2_errors_seen;
+  line_data_t atomic_operands[longint];
+
+  // Lane operations of the front side end up applied by L2 or dead (failed or lost in a reset),
+  // each exactly once. Remote operations are applied in the order the remote units posted them.
+  typedef struct packed {
+    logic       reduce;
+    line_addr_t line;
+    byte_mask_t mask;
+    line_data_t data;
+    amo_e       amo;
+    logic       wide;
+  } remote_op_t;
+
+  remote_op_t remote_expect[$];
+  int unsigned remote_met_pending;
+  longint lane_ops_applied;
+  longint lane_ops_dead;
+  longint remote_ops_issued;
+  longint remote_ops_applied;
+  longint remote_lane_ops_issued;
+  longint remote_lane_ops_applied;
+
+  // returning atomics that L2 answered with a data error, and whether the next release of their
+  // wave may carry the error flag
+  bit atomic_failed[longint];
+  int unsigned empty_atomic_failed[line_addr_t];
+  bit atomic_error_for_release[WaveSlots][longint];
 
   // Stores that L2 never performed (acknowledged with an error, or lost in a reset). A load
   // accepted at or after dead_after[seq] must not return their bytes; a release of the wave
@@ -243,6 +270,13 @@ module tb_ref_model
     loads_legal = 0;
     acq_completed = 0;
     rel_completed = 0;
+    lane_ops_applied = 0;
+    lane_ops_dead = 0;
+    remote_ops_issued = 0;
+    remote_ops_applied = 0;
+    remote_lane_ops_issued = 0;
+    remote_lane_ops_applied = 0;
+    remote_met_pending = 0;
     for (int w = 0; w < WaveSlots; w++) begin
       last_acq[w] = -1;
       shared_error_until[w] = -1;
@@ -437,8 +471,8 @@ module tb_ref_model
   endfunction
 
   // Accepted atomic: a new version of every byte of its elements, computed on the newest value.
-  // The L1 orders the atomic against every earlier request to its line, so this is the value the
-  // operation must meet, provided no remote writer touches the word meanwhile.
+  // The L1 orders the atomic against every earlier request to its line. A device atomic is
+  // replayed when a remote operation or a failed write lands ahead of it at L2.
   function automatic void accept_atomic(req_t r);
     int unsigned size = r.amo_wide ? 8 : 4;
     line_data_t old;
@@ -450,6 +484,7 @@ module tb_ref_model
     old = model_line(r.line);
     if (r.amo_return) atomic_old[seq] = old;
     atomic_class[seq] = '{amo: r.amo, wide: r.amo_wide, ret: r.amo_return};
+    atomic_operands[seq] = r.data;
     for (int unsigned e = 0; e < LineBytes / size; e++) begin
       logic [63:0] value;
       if (r.mask[size*e] == 1'b0) continue;
@@ -504,6 +539,291 @@ module tb_ref_model
     return c.amo == m.amo && c.wide == m.wide && c.ret == (m.kind == LINK_ATOMIC);
   endfunction
 
+  function automatic int unsigned element_bytes(longint s);
+    return atomic_class.exists(s) && atomic_class[s].wide ? 8 : 4;
+  endfunction
+
+  function automatic logic [63:0] element_of(line_data_t data, int unsigned size, int unsigned e);
+    if (size == 8) return data[64*e+:64];
+    return {32'h0, data[32*e+:32]};
+  endfunction
+
+  // value L2 holds for a byte: the newest performed version that did not fail
+  function automatic logic [7:0] l2_value(longint k);
+    for (int i = int'(first_pending[k]) - 1; i > 0; i--) begin
+      if (history[k][i].kind != VER_DEAD) return history[k][i].value;
+    end
+    return history[k][0].value;
+  endfunction
+
+  function automatic logic [7:0] value_before(longint k, int index);
+    for (int i = index - 1; i > 0; i--) begin
+      if (history[k][i].kind != VER_DEAD) return history[k][i].value;
+    end
+    return history[k][0].value;
+  endfunction
+
+  // a lane operation is counted once, at the first byte of its element
+  function automatic void count_lane(version_t v, int unsigned b, bit dead);
+    if (!is_atomic(v.kind) || b % element_bytes(v.seq) != 0) return;
+    if (dead) lane_ops_dead++;
+    else lane_ops_applied++;
+  endfunction
+
+  function automatic int pending_index(line_addr_t line, int unsigned b, longint s);
+    longint k = key(line, b);
+    for (int i = first_pending[k]; i < history[k].size(); i++) begin
+      if (history[k][i].seq == s && history[k][i].kind == VER_ATOMIC) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit pending_atomic(line_addr_t line, int unsigned b);
+    longint k = key(line, b);
+    for (int i = first_pending[k]; i < history[k].size(); i++) begin
+      if (is_atomic(history[k][i].kind)) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Recompute one pending device atomic on the values ahead of it in L2 order, and the old value a
+  // returning one must see.
+  function automatic void replay_atomic(line_addr_t line, longint s);
+    amo_class_t c = atomic_class[s];
+    int unsigned size = c.wide ? 8 : 4;
+    line_data_t operands = atomic_operands[s];
+    for (int unsigned e = 0; e < LineBytes / size; e++) begin
+      int at[8];
+      bit present = 1;
+      logic [63:0] old = '0;
+      logic [63:0] value;
+      for (int unsigned t = 0; t < size; t++) begin
+        at[t] = pending_index(line, size * e + t, s);
+        if (at[t] < 0) present = 0;
+      end
+      if (!present) continue;
+      for (int unsigned t = 0; t < size; t++) begin
+        old[8*t+:8] = value_before(key(line, size * e + t), at[t]);
+      end
+      value = amo_apply(c.amo, c.wide, old, element_of(operands, size, e));
+      for (int unsigned t = 0; t < size; t++) begin
+        longint k = key(line, size * e + t);
+        version_t v = history[k][at[t]];
+        v.value = value[8*t+:8];
+        history[k][at[t]] = v;
+      end
+      if (c.ret && atomic_old.exists(s)) begin
+        line_data_t o = atomic_old[s];
+        for (int unsigned t = 0; t < size; t++) o[8*(size*e+t)+:8] = old[8*t+:8];
+        atomic_old[s] = o;
+      end
+    end
+  endfunction
+
+  // L2 applies the line's messages in the order they arrived, so pending device atomics are
+  // replayed in request order whenever something lands or fails ahead of them
+  function automatic void replay_line(line_addr_t line);
+    longint order[$];
+    bit listed[longint];
+    for (int unsigned b = 0; b < LineBytes; b++) begin
+      longint k = key(line, b);
+      for (int i = first_pending[k]; i < history[k].size(); i++) begin
+        version_t v = history[k][i];
+        if (v.kind == VER_ATOMIC && !listed.exists(v.seq)) begin
+          listed[v.seq] = 1;
+          order.push_back(v.seq);
+        end
+      end
+    end
+    order.sort();
+    foreach (order[j]) replay_atomic(line, order[j]);
+  endfunction
+
+  // a remote unit posts an operation; L2 applies them in this order
+  function automatic void remote_posted(bit reduce, line_addr_t line, byte_mask_t mask,
+                                        line_data_t data, amo_e amo, logic wide);
+    remote_expect.push_back('{reduce: reduce, line: line, mask: mask, data: data, amo: amo,
+                              wide: wide});
+    remote_ops_issued++;
+    if (reduce) begin
+      int unsigned size = wide ? 8 : 4;
+      for (int unsigned e = 0; e < LineBytes / size; e++) begin
+        if (mask[size*e]) remote_lane_ops_issued++;
+      end
+    end
+  endfunction
+
+  // A remote operation applied by L2 takes its place after every performed version and ahead of
+  // the pending ones, whose atomics are then replayed on it.
+  function automatic void l2_remote(line_addr_t line, byte_mask_t mask, line_data_t data);
+    remote_op_t op;
+    line_data_t expected;
+    int unsigned size;
+    if (remote_expect.size() == 0) begin
+      fail($sformatf("L2 applied a remote operation to line %h that no remote unit posted", line));
+      return;
+    end
+    op = remote_expect.pop_front();
+    remote_ops_applied++;
+    if (op.line != line || mask != op.mask) begin
+      fail($sformatf(
+           "remote %s of line %h bytes %h applied as line %h bytes %h, out of order or torn",
+           op.reduce ? "reduction" : "write",
+           op.line,
+           op.mask,
+           line,
+           mask
+           ));
+      return;
+    end
+    size = op.wide ? 8 : 4;
+    for (int unsigned b = 0; b < LineBytes; b++) expected[8*b+:8] = l2_value(key(line, b));
+    if (op.reduce) begin
+      for (int unsigned e = 0; e < LineBytes / size; e++) begin
+        logic [63:0] value;
+        if (!op.mask[size*e]) continue;
+        value = amo_apply(op.amo, op.wide, element_of(expected, size, e),
+                          element_of(op.data, size, e));
+        for (int unsigned t = 0; t < size; t++) expected[8*(size*e+t)+:8] = value[8*t+:8];
+        remote_lane_ops_applied++;
+      end
+    end else begin
+      for (int unsigned b = 0; b < LineBytes; b++) begin
+        if (op.mask[b]) expected[8*b+:8] = byte_of(op.data, b);
+      end
+    end
+    for (int unsigned b = 0; b < LineBytes; b++) begin
+      if (op.mask[b] && byte_of(data, b) != byte_of(expected, b)) begin
+        fail($sformatf(
+             "remote %s of line %h byte %0d left %h in L2, expected %h",
+             op.reduce ? "reduction" : "write",
+             line,
+             b,
+             byte_of(
+                 data, b
+             ),
+             byte_of(
+                 expected, b
+             )
+             ));
+        break;
+      end
+    end
+    for (int unsigned b = 0; b < LineBytes; b++) begin
+      if (op.mask[b] && pending_atomic(line, b)) begin
+        remote_met_pending++;
+        break;
+      end
+    end
+    for (int unsigned b = 0; b < LineBytes; b++) begin
+      longint k;
+      int unsigned fp;
+      version_t v;
+      if (!op.mask[b]) continue;
+      k  = key(line, b);
+      fp = first_pending[k];
+      for (int i = fp; i < history[k].size(); i++) begin
+        // an in-place atomic was computed on the L1 copy, which may lack this operation
+        if (history[k][i].kind == VER_ATOMIC_WG) begin
+          fail($sformatf(
+               "remote operation on line %h byte %0d meets a pending workgroup atomic, which the model cannot order",
+               line,
+               b
+               ));
+          break;
+        end
+      end
+      v = '{
+          value: byte_of(expected, b),
+          kind: VER_REMOTE,
+          wave: '0,
+          seq: -1,
+          t_vis: cycle,
+          t_l2: cycle
+      };
+      history[k].insert(fp, v);
+      first_pending[k] = fp + 1;
+    end
+    replay_line(line);
+  endfunction
+
+  // A REDUCE or ATOMIC performed by L2, matched per element: the message carries a run of the
+  // line's pending operations of its class, and every byte of the element must agree on the run.
+  function automatic void l2_atomic_write(line_addr_t line, byte_mask_t mask, line_data_t data,
+                                          write_msg_t msg);
+    int unsigned size = msg.wide ? 8 : 4;
+    for (int unsigned e = 0; e < LineBytes / size; e++) begin
+      longint k0 = key(line, size * e);
+      longint run[$];
+      int last = -1;
+      bit unchanged = 1;
+      if (!mask[size*e]) continue;
+      for (int i = first_pending[k0]; i < history[k0].size(); i++) begin
+        version_t v = history[k0][i];
+        if (!fits_message(v, msg) || v.seq > msg.bound) break;
+        if (msg.kind == LINK_ATOMIC && run.size() == 1) break;
+        run.push_back(v.seq);
+      end
+      foreach (run[j]) begin
+        bit same = 1;
+        for (int unsigned t = 0; t < size; t++) begin
+          longint k = key(line, size * e + t);
+          int index = int'(first_pending[k]) + j;
+          if (index >= history[k].size() || history[k][index].seq != run[j] ||
+              history[k][index].value != byte_of(data, size * e + t)) begin
+            same = 0;
+          end
+        end
+        if (same) last = j;
+      end
+      for (int unsigned t = 0; t < size; t++) begin
+        if (l2_value(key(line, size * e + t)) != byte_of(data, size * e + t)) unchanged = 0;
+      end
+      // an idempotent operation taken by the message before may repeat the value
+      if (last < 0 && unchanged) continue;
+      if (last < 0) begin
+        string versions = "";
+        for (int i = int'(first_pending[k0]) - 1; i < history[k0].size(); i++) begin
+          if (i < 0) continue;
+          versions = {
+            versions,
+            $sformatf(
+                " %h(kind %0d seq %0d)",
+                history[k0][i].value,
+                history[k0][i].kind,
+                history[k0][i].seq
+            )
+          };
+        end
+        fail($sformatf(
+             "L2 applied message kind %0d to line %h element %0d giving %h, which no run of its pending operations up to seq %0d gives; byte %0d last performed and pending:%s",
+             msg.kind,
+             line,
+             e,
+             element_of(
+                 data, size, e
+             ),
+             msg.bound,
+             size * e,
+             versions
+             ));
+        continue;
+      end
+      for (int unsigned t = 0; t < size; t++) begin
+        longint k = key(line, size * e + t);
+        int unsigned fp = first_pending[k];
+        for (int j = 0; j <= last; j++) begin
+          version_t v = history[k][fp+j];
+          v.t_l2 = cycle;
+          history[k][fp+j] = v;
+          count_lane(v, size * e + t, 0);
+          performed(v.seq);
+        end
+        first_pending[k] = fp + last + 1;
+      end
+    end
+  endfunction
+
   // a write performed by L2
   function automatic void l2_write(line_addr_t line, byte_mask_t mask, line_data_t data,
                                    bit remote);
@@ -515,158 +835,226 @@ module tb_ref_model
       fail($sformatf("L2 performed a write to line %h that no request touched", line));
       return;
     end
+    if (remote) begin
+      l2_remote(line, mask, data);
+      return;
+    end
     // L2 performs the messages of one line in the order they arrived
-    if (!remote && write_order.exists(line) && write_order[line].size() != 0) begin
+    if (write_order.exists(line) && write_order[line].size() != 0) begin
       msg = write_order[line].pop_front();
       have_msg = 1;
-    end
-    if (!remote && line_write_tags.exists(line) && line_write_tags[line].size() != 0) begin
-      tag = line_write_tags[line].pop_front();
-      has_tag = 1;
-    end
-    for (int unsigned b = 0; b < LineBytes; b++) begin
-      longint k;
-      int unsigned fp;
-      if (!mask[b]) continue;
-      k  = key(line, b);
-      fp = first_pending[k];
-      if (remote) begin
-        version_t v;
-        for (int i = fp; i < history[k].size(); i++) begin
-          if (is_atomic(history[k][i].kind)) begin
-            fail($sformatf(
-                 "remote write to line %h byte %0d meets a pending atomic, which the model cannot order",
-                 line,
-                 b
-                 ));
-            break;
-          end
-        end
-        v = '{
-            value: byte_of(data, b),
-            kind: VER_REMOTE,
-            wave: '0,
-            seq: -1,
-            t_vis: cycle,
-            t_l2: cycle
-        };
-        history[k].insert(fp, v);
-        first_pending[k] = fp + 1;
-      end else begin
-        int match = -1;
-        bit with_atomics = 0;
-        for (int i = fp; i < history[k].size(); i++) with_atomics |= is_atomic(history[k][i].kind);
-        if (fp > 0) with_atomics |= is_atomic(history[k][fp-1].kind);
-        if (with_atomics && have_msg) begin
-          // bytes touched by atomics: only the requests this message can hold
-          for (int i = fp; i < history[k].size(); i++) begin
-            if (!fits_message(history[k][i], msg) || history[k][i].seq > msg.bound) break;
-            if (msg.kind == LINK_ATOMIC && history[k][i].seq != history[k][fp].seq) break;
-            if (history[k][i].value == byte_of(data, b)) match = i;
-          end
-        end else begin
-          for (int i = history[k].size() - 1; i >= int'(fp); i--) begin
-            if (history[k][i].value == byte_of(data, b)) begin
-              match = i;
-              break;
-            end
-          end
-        end
-        // an atomic that leaves its word unchanged repeats the value already performed
-        if (match < 0 && fp > 0) begin
-          version_t last = history[k][fp-1];
-          if (is_atomic(last.kind) && last.value == byte_of(data, b)) continue;
-        end
-        if (match < 0) begin
-          string versions = "";
-          for (int i = (fp > 0 ? fp - 1 : 0); i < history[k].size(); i++) begin
-            versions = {
-              versions,
-              $sformatf(
-                  " %h(kind %0d seq %0d)",
-                  history[k][i].value,
-                  history[k][i].kind,
-                  history[k][i].seq
-              )
-            };
-          end
-          fail($sformatf(
-               "L2 write of line %h byte %0d value %h (message kind %0d, requests up to seq %0d) matches no pending accepted store or atomic; last performed and pending:%s",
-               line,
-               b,
-               byte_of(
-                   data, b
-               ),
-               have_msg ? int'(msg.kind) : -1,
-               have_msg ? msg.bound : -1,
-               versions
-               ));
-          continue;
-        end
-        for (int i = fp; i <= match; i++) begin
-          version_t v = history[k][i];
-          v.t_l2 = cycle;
-          history[k][i] = v;
-          if (has_tag && v.kind == VER_LOCAL) wait_ack(v.seq, v.wave, tag);
-          performed(v.seq);
-        end
-        first_pending[k] = match + 1;
-      end
-    end
-  endfunction
-
-  // a write that L2 acknowledged with an error: the pending versions it carried die
-  function automatic void l2_write_failed(line_addr_t line, byte_mask_t mask, line_data_t data);
-    link_tag_t tag;
-    bit has_tag = 0;
-    bit on_tag[longint];
-    if (!line_known.exists(line)) begin
-      fail($sformatf("L2 failed a write to line %h that no request touched", line));
-      return;
     end
     if (line_write_tags.exists(line) && line_write_tags[line].size() != 0) begin
       tag = line_write_tags[line].pop_front();
       has_tag = 1;
     end
+    if (have_msg && msg.kind != LINK_WRITE) begin
+      l2_atomic_write(line, mask, data, msg);
+      return;
+    end
     for (int unsigned b = 0; b < LineBytes; b++) begin
       longint k;
       int unsigned fp;
       int match = -1;
+      bit with_atomics = 0;
       if (!mask[b]) continue;
       k  = key(line, b);
       fp = first_pending[k];
-      for (int i = history[k].size() - 1; i >= int'(fp); i--) begin
-        if (history[k][i].kind == VER_LOCAL && history[k][i].value == byte_of(data, b)) begin
-          match = i;
-          break;
+      for (int i = fp; i < history[k].size(); i++) with_atomics |= is_atomic(history[k][i].kind);
+      if (fp > 0) with_atomics |= is_atomic(history[k][fp-1].kind);
+      if (with_atomics && have_msg) begin
+        // bytes touched by atomics: only the requests this message can hold
+        for (int i = fp; i < history[k].size(); i++) begin
+          if (!fits_message(history[k][i], msg) || history[k][i].seq > msg.bound) break;
+          if (msg.kind == LINK_ATOMIC && history[k][i].seq != history[k][fp].seq) break;
+          if (history[k][i].value == byte_of(data, b)) match = i;
+        end
+      end else begin
+        for (int i = history[k].size() - 1; i >= int'(fp); i--) begin
+          if (history[k][i].value == byte_of(data, b)) begin
+            match = i;
+            break;
+          end
         end
       end
+      // an atomic that leaves its word unchanged repeats the value already performed
+      if (match < 0 && fp > 0) begin
+        version_t last = history[k][fp-1];
+        if (is_atomic(last.kind) && last.value == byte_of(data, b)) continue;
+      end
       if (match < 0) begin
+        string versions = "";
+        for (int i = (fp > 0 ? fp - 1 : 0); i < history[k].size(); i++) begin
+          versions = {
+            versions,
+            $sformatf(
+                " %h(kind %0d seq %0d)",
+                history[k][i].value,
+                history[k][i].kind,
+                history[k][i].seq
+            )
+          };
+        end
         fail($sformatf(
-             "failed L2 write of line %h byte %0d value %h matches no pending accepted store",
+             "L2 write of line %h byte %0d value %h (message kind %0d, requests up to seq %0d) matches no pending accepted store or atomic; last performed and pending:%s",
              line,
              b,
              byte_of(
                  data, b
-             )
+             ),
+             have_msg ? int'(msg.kind) : -1,
+             have_msg ? msg.bound : -1,
+             versions
              ));
         continue;
       end
       for (int i = fp; i <= match; i++) begin
         version_t v = history[k][i];
-        if (v.kind != VER_LOCAL) continue;
-        v.kind = VER_DEAD;
+        v.t_l2 = cycle;
         history[k][i] = v;
-        if (!dead_after.exists(v.seq)) dead_after[v.seq] = 64'h7fff_ffff_ffff_ffff;
-        failed_for_release[v.wave][v.seq] = 1;
-        if (has_tag && !on_tag.exists(v.seq)) begin
-          on_tag[v.seq] = 1;
-          failed_on_tag[tag].push_back(v.seq);
-        end
+        if (has_tag && v.kind == VER_LOCAL) wait_ack(v.seq, v.wave, tag);
+        count_lane(v, b, 0);
         performed(v.seq);
       end
       first_pending[k] = match + 1;
     end
+  endfunction
+
+  // one pending version that L2 never performed
+  function automatic void kill_version(longint k, int index, int unsigned b,
+                                       ref logic [5:0] died[longint]);
+    version_t v = history[k][index];
+    count_lane(v, b, 1);
+    died[v.seq] = v.wave;
+    v.kind = VER_DEAD;
+    history[k][index] = v;
+    performed(v.seq);
+  endfunction
+
+  // A REDUCE or ATOMIC that failed: per element, the run of pending operations whose combined
+  // operand the message carried.
+  function automatic void atomic_msg_failed(line_addr_t line, byte_mask_t mask, line_data_t data,
+                                            write_msg_t msg, ref logic [5:0] died[longint]);
+    int unsigned size = msg.wide ? 8 : 4;
+    if (msg.kind == LINK_ATOMIC && mask == '0) begin
+      if (empty_atomic_failed.exists(line)) empty_atomic_failed[line]++;
+      else empty_atomic_failed[line] = 1;
+      return;
+    end
+    for (int unsigned e = 0; e < LineBytes / size; e++) begin
+      longint k0 = key(line, size * e);
+      longint run[$];
+      logic [63:0] combined;
+      logic [63:0] sent = element_of(data, size, e);
+      int last = -1;
+      if (!mask[size*e]) continue;
+      for (int i = first_pending[k0]; i < history[k0].size(); i++) begin
+        version_t v = history[k0][i];
+        if (!fits_message(v, msg) || v.seq > msg.bound) break;
+        if (msg.kind == LINK_ATOMIC && run.size() == 1) break;
+        run.push_back(v.seq);
+      end
+      foreach (run[j]) begin
+        logic [63:0] operand = element_of(atomic_operands[run[j]], size, e);
+        combined = j == 0 ? operand : amo_apply(msg.amo, msg.wide, combined, operand);
+        if (size == 4) combined[63:32] = '0;
+        if (combined == sent) last = j;
+      end
+      if (last < 0) begin
+        fail($sformatf(
+             "failed message kind %0d on line %h element %0d carries %h, which no run of its pending operations gives",
+             msg.kind,
+             line,
+             e,
+             sent
+             ));
+        continue;
+      end
+      for (int unsigned t = 0; t < size; t++) begin
+        longint k = key(line, size * e + t);
+        int unsigned fp = first_pending[k];
+        for (int j = 0; j <= last; j++) begin
+          if (fp + j >= history[k].size() || history[k][fp+j].seq != run[j]) begin
+            fail($sformatf("line %h byte %0d: failed message does not cover its element evenly",
+                           line, size * e + t));
+            break;
+          end
+          kill_version(k, fp + j, size * e + t, died);
+        end
+        first_pending[k] = fp + last + 1;
+      end
+    end
+  endfunction
+
+  // a write that L2 acknowledged with an error, or an atomic it answered with a data error: the
+  // pending versions it carried die
+  function automatic void l2_write_failed(line_addr_t line, byte_mask_t mask, line_data_t data);
+    write_msg_t msg;
+    bit have_msg = 0;
+    link_tag_t tag;
+    bit has_tag = 0;
+    logic [5:0] died[longint];
+    if (!line_known.exists(line)) begin
+      fail($sformatf("L2 failed a write to line %h that no request touched", line));
+      return;
+    end
+    if (write_order.exists(line) && write_order[line].size() != 0) begin
+      msg = write_order[line].pop_front();
+      have_msg = 1;
+    end
+    if (line_write_tags.exists(line) && line_write_tags[line].size() != 0) begin
+      tag = line_write_tags[line].pop_front();
+      has_tag = 1;
+    end
+    if (have_msg && msg.kind != LINK_WRITE) begin
+      atomic_msg_failed(line, mask, data, msg, died);
+    end else begin
+      for (int unsigned b = 0; b < LineBytes; b++) begin
+        longint k;
+        int unsigned fp;
+        int match = -1;
+        if (!mask[b]) continue;
+        k  = key(line, b);
+        fp = first_pending[k];
+        for (int i = fp; i < history[k].size(); i++) begin
+          version_t v = history[k][i];
+          if (have_msg) begin
+            if (!fits_message(v, msg) || v.seq > msg.bound) break;
+          end else if (v.kind != VER_LOCAL) begin
+            continue;
+          end
+          if (v.value == byte_of(data, b)) match = i;
+        end
+        if (match < 0) begin
+          fail($sformatf(
+               "failed L2 write of line %h byte %0d value %h matches no pending accepted store",
+               line,
+               b,
+               byte_of(
+                   data, b
+               )
+               ));
+          continue;
+        end
+        for (int i = fp; i <= match; i++) begin
+          if (history[k][i].kind == VER_LOCAL || history[k][i].kind == VER_ATOMIC_WG) begin
+            kill_version(k, i, b, died);
+          end
+        end
+        first_pending[k] = match + 1;
+      end
+    end
+    foreach (died[s]) begin
+      if (!dead_after.exists(s)) dead_after[s] = 64'h7fff_ffff_ffff_ffff;
+      if (have_msg && msg.kind == LINK_ATOMIC) begin
+        atomic_failed[s] = 1;
+        atomic_error_for_release[died[s]][s] = 1;
+      end else begin
+        failed_for_release[died[s]][s] = 1;
+      end
+      if (has_tag) failed_on_tag[tag].push_back(s);
+    end
+    replay_line(line);
   endfunction
 
   // the error acknowledgement reached the L1, which then invalidates the line
@@ -691,6 +1079,9 @@ module tb_ref_model
     end
     stores.delete();
     failed_on_tag.delete();
+    write_order.delete();
+    empty_atomic_failed.delete();
+    for (int w = 0; w < WaveSlots; w++) atomic_error_for_release[w].delete();
     sys_rel_tag.delete();
     read_tag_line.delete();
     reset_cycle = cycle + 1;
@@ -715,15 +1106,18 @@ module tb_ref_model
       longint k = key(line, b);
       int unsigned fp = first_pending[k];
       int match = int'(fp) - 1;
-      for (int i = history[k].size() - 1; i >= int'(fp); i--) begin
-        if (history[k][i].kind == VER_LOCAL && history[k][i].value == byte_of(l2_data, b)) begin
+      // nothing pending was performed where L2 still holds the last performed value
+      for (int i = history[k].size() - 1; i >= int'(fp) && l2_value(k) != byte_of(l2_data, b); i--) begin
+        if ((history[k][i].kind == VER_LOCAL || is_atomic(history[k][i].kind)) &&
+            history[k][i].value == byte_of(l2_data, b)) begin
           match = i;
           break;
         end
       end
       for (int i = fp; i < history[k].size(); i++) begin
         version_t v = history[k][i];
-        if (v.kind != VER_LOCAL) continue;
+        if (v.kind != VER_LOCAL && !is_atomic(v.kind)) continue;
+        count_lane(v, b, i > match);
         if (i <= match) begin
           v.t_l2 = cycle;
         end else begin
@@ -948,6 +1342,26 @@ module tb_ref_model
       end
     end
     if (r.error) error_responses++;
+    if (ld.atomic && !ld.illegal && r.error && (atomic_failed.exists(ld.seq) ||
+        (r.lanes == '0 && empty_atomic_failed.exists(ld.line)))) begin
+      if (atomic_failed.exists(ld.seq)) begin
+        atomic_failed.delete(ld.seq);
+      end else begin
+        empty_atomic_failed[ld.line]--;
+        if (empty_atomic_failed[ld.line] == 0) empty_atomic_failed.delete(ld.line);
+      end
+      return;
+    end
+    if (ld.atomic && !ld.illegal && atomic_failed.exists(ld.seq)) begin
+      fail($sformatf(
+           "atomic seq %0d wave %0d line %h returned without error after L2 answered it with one",
+           ld.seq,
+           r.wave,
+           ld.line
+           ));
+      atomic_failed.delete(ld.seq);
+      return;
+    end
     if (ld.illegal) begin
       if (!r.error)
         fail($sformatf("illegal load seq %0d wave %0d returned without error", ld.seq, r.wave));
@@ -1045,6 +1459,7 @@ module tb_ref_model
       // release queued behind the one that reports it may report it too.
       bit error_due = 0;
       bit unreported = failed_for_release[c.wave].num() != 0;
+      bit error_optional = atomic_error_for_release[c.wave].num() != 0;
       bit error_shared = shared_error_until[c.wave] >= rl.t_acc &&
           rl.seq > shared_error_from[c.wave];
       foreach (failed_for_release[c.wave][s]) begin
@@ -1064,8 +1479,22 @@ module tb_ref_model
              c.wave
              ));
         failed_for_release[c.wave].delete();
-      end else if (!unreported && !error_shared && c.error && !allow_rel_error) begin
+      end else if (!unreported && !error_shared && !error_optional && c.error &&
+                   !allow_rel_error) begin
         fail($sformatf("release seq %0d wave %0d completed with error", rl.seq, c.wave));
+      end
+      // the interface leaves open whether a release reports an atomic's data error
+      if (c.error && error_optional && !unreported) begin
+        foreach (atomic_error_for_release[c.wave][s]) begin
+          shared_error_from[c.wave] = s;
+          break;
+        end
+        shared_error_until[c.wave] = cycle;
+        atomic_error_for_release[c.wave].delete();
+      end else if (!c.error) begin
+        longint reported[$];
+        foreach (atomic_error_for_release[c.wave][s]) if (s < rl.seq) reported.push_back(s);
+        foreach (reported[i]) atomic_error_for_release[c.wave].delete(reported[i]);
       end
     end
   endfunction
@@ -1130,7 +1559,9 @@ module tb_ref_model
       fail("more response credits returned than beats received");
     if (link_rsp_valid_i) begin
       if (link_rsp_i.kind == LINK_RSP_ACK) write_acked(link_rsp_i.tag, link_rsp_i.error);
-      if (link_rsp_i.kind == LINK_RSP_ACK && link_rsp_i.error) failed_write_acked(link_rsp_i.tag);
+      if (link_rsp_i.error && (link_rsp_i.kind == LINK_RSP_ACK || link_rsp_i.tag[LinkTagW-1])) begin
+        failed_write_acked(link_rsp_i.tag);
+      end
       if (link_rsp_i.kind == LINK_RSP_DATA && link_rsp_i.error &&
           read_tag_line.exists(link_rsp_i.tag)) begin
         error_fill_at[read_tag_line[link_rsp_i.tag]] = cycle;
@@ -1166,6 +1597,38 @@ module tb_ref_model
       rel_held_q <= rel_cpl_i;
     end
   end
+
+  // An L2 write reported at the last edge before a reset is taken at the reset, because the
+  // reset clears the report before the next edge.
+  always @(negedge rst_ni) begin
+    if (wr_valid_i === 1'b1 && wr_failed_i) l2_write_failed(wr_line_i, wr_mask_i, wr_data_i);
+    else if (wr_valid_i === 1'b1) l2_write(wr_line_i, wr_mask_i, wr_data_i, wr_remote_i);
+  end
+
+  // end of test: every lane operation applied exactly once, or lost to a failed write or a reset
+  function automatic void check_lane_ops();
+    $display("lane operations: %0d issued, %0d applied, %0d failed or lost in reset; remote: %0d operations posted, %0d applied, %0d lane operations posted, %0d applied",
+             atomic_lane_ops, lane_ops_applied, lane_ops_dead, remote_ops_issued,
+             remote_ops_applied, remote_lane_ops_issued, remote_lane_ops_applied);
+    if (longint'(atomic_lane_ops) != lane_ops_applied + lane_ops_dead) begin
+      fail($sformatf(
+           "%0d lane operations issued, %0d applied and %0d failed",
+           atomic_lane_ops,
+           lane_ops_applied,
+           lane_ops_dead
+           ));
+    end
+    if (remote_expect.size() != 0 || remote_ops_applied != remote_ops_issued ||
+        remote_lane_ops_applied != remote_lane_ops_issued) begin
+      fail($sformatf(
+           "remote units posted %0d operations (%0d lane operations), L2 applied %0d (%0d)",
+           remote_ops_issued,
+           remote_lane_ops_issued,
+           remote_ops_applied,
+           remote_lane_ops_applied
+           ));
+    end
+  endfunction
 
   // event order within a cycle: L2 effects, front side, then the outputs
   always @(posedge clk_i) begin

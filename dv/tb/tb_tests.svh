@@ -109,7 +109,15 @@ endtask
 
 task automatic remote(line_addr_t line, byte_mask_t mask, line_data_t data);
   touch(line);
+  u_ref.remote_posted(1'b0, line, mask, data, AMO_ADD, 1'b0);
   u_l2.remote_write(line, mask, data);
+endtask
+
+task automatic remote_reduce(line_addr_t line, byte_mask_t mask, amo_e amo, bit wide,
+                             line_data_t operands);
+  touch(line);
+  u_ref.remote_posted(1'b1, line, mask, operands, amo, wide);
+  u_l2.remote_reduce(line, mask, amo, wide, operands);
 endtask
 
 // reset asserted between clock edges, released after a falling edge
@@ -146,6 +154,7 @@ task automatic finish_test();
         "%0d stores never reached L2 after a release of every wave", u_ref.unperformed_stores()));
   end
   foreach (u_ref.lines[i]) u_ref.check_final_line(u_ref.lines[i], u_l2.peek(u_ref.lines[i]));
+  u_ref.check_lane_ops();
   if (u_ref.sys_acq_msgs != u_ref.sys_acq_legal) begin
     u_ref.fail(
         $sformatf(
