@@ -178,21 +178,33 @@ task automatic check_atomic_counters();
   end
 endtask
 
-// hot counter: every wave adds to one line with sparse lane masks
-task automatic test_atomic_hot_counter(bit with_releases);
-  line_addr_t l = fresh_line();
-  int unsigned waves_used = Waves < 32 ? Waves : 32;
-  int unsigned requests = Large ? 4000 : 2000;
-  int unsigned lane_ops = 0;
-  int unsigned releases = 0;
-  int unsigned messages;
-  real ratio;
-  u_l2.set_random_latency(10, 40);
-  u_l2.set_credit_delay(0, 2);
+// remote units: reductions, and writes where allowed, on the given lines until stopped
+bit atomic_remote_run = 1'b0;
 
-  // resident first, so the first reduction has a copy to invalidate
-  void'(send_load(0, l));
-  wait_quiet();
+task automatic atomic_remote_unit(line_addr_t pool[$], bit any_op, int unsigned gap);
+  while (atomic_remote_run) begin
+    line_addr_t l = pool[$urandom_range(pool.size()-1, 0)];
+    bit wide = any_op && $urandom_range(3, 0) == 0;
+    if (any_op && $urandom_range(2, 0) == 0) begin
+      byte_mask_t mask = lane_bytes(sparse_lanes());
+      if ($urandom_range(1, 0) == 0) mask = byte_mask_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+      remote(l, mask, random_line());
+    end else if (any_op) begin
+      remote_reduce(l, atomic_mask(wide, sparse_lanes()), amo_e'($urandom_range(7, 0)), wide,
+                    atomic_operands(wide));
+    end else begin
+      remote_reduce(l, lane_bytes(sparse_lanes()), AMO_ADD, 1'b0, random_line());
+    end
+    wait_cycles($urandom_range(gap, 0));
+  end
+endtask
+
+// hot counter: every wave adds to one line with sparse lane masks
+task automatic atomic_hot_stream(line_addr_t l, int unsigned waves_used, int unsigned requests,
+                                 bit with_releases, output int unsigned lane_ops,
+                                 output int unsigned releases);
+  lane_ops = 0;
+  releases = 0;
   for (int unsigned n = 0; n < requests; n++) begin
     byte_mask_t mask = lane_bytes(sparse_lanes());
     while (u_coal.queued() > 4) @(posedge clk);
@@ -209,6 +221,38 @@ task automatic test_atomic_hot_counter(bit with_releases);
     if (with_releases && $urandom_range(99, 0) == 0)
       void'(send_load($urandom_range(waves_used - 1, 0), l));
   end
+endtask
+
+task automatic test_atomic_hot_counter(bit with_releases, bit with_remote = 1'b0);
+  line_addr_t l = fresh_line();
+  line_addr_t hot[$];
+  int unsigned waves_used = Waves < 32 ? Waves : 32;
+  int unsigned requests = Large ? 4000 : 2000;
+  int unsigned lane_ops = 0;
+  int unsigned releases = 0;
+  int unsigned messages;
+  real ratio;
+  u_l2.set_random_latency(10, 40);
+  u_l2.set_credit_delay(0, 2);
+
+  // resident first, so the first reduction has a copy to invalidate
+  void'(send_load(0, l));
+  wait_quiet();
+  if (with_remote) begin
+    // two remote units add to the same words while the waves do
+    hot.push_back(l);
+    atomic_remote_run = 1'b1;
+    fork
+      begin
+        atomic_hot_stream(l, waves_used, requests, with_releases, lane_ops, releases);
+        atomic_remote_run = 1'b0;
+      end
+      atomic_remote_unit(hot, 1'b0, 6);
+      atomic_remote_unit(hot, 1'b0, 6);
+    join
+  end else begin
+    atomic_hot_stream(l, waves_used, requests, with_releases, lane_ops, releases);
+  end
   drain_all();
   messages = u_ref.reduce_msgs_line.exists(l) ? u_ref.reduce_msgs_line[l] : 0;
   if (messages == 0) u_ref.fail("no REDUCE message reached the link");
@@ -216,7 +260,14 @@ task automatic test_atomic_hot_counter(bit with_releases);
   $display("%0d lane operations in %0d requests, %0d releases, %0d REDUCE messages", lane_ops,
            requests, releases, messages);
   if (with_releases) $display("lane operations per REDUCE message with releases: %0.3f", ratio);
+  else if (with_remote) figure("hot_counter_remote_lane_ops_per_message", ratio, real'(AtomicHotRatio));
   else figure("hot_counter_lane_ops_per_message", ratio, real'(AtomicHotRatio));
+  if (with_remote) begin
+    $display("%0d remote reductions, %0d of them met pending reductions of this block",
+             u_ref.remote_ops_applied, u_ref.remote_met_pending);
+    if (u_ref.remote_met_pending == 0)
+      u_ref.fail("no remote reduction reached L2 while reductions of this block were pending");
+  end
   check_atomic_counters();
 endtask
 
@@ -608,11 +659,403 @@ task automatic test_atomic_random();
   drain_all();
 endtask
 
+// Random atomics with remote units writing and reducing the same lines. Workgroup atomics stay on
+// lines of their own, because one performed in place works on the L1 copy, which need not hold
+// the remote operations. No-return atomics on the shared lines add or xor random operands: an
+// idempotent operation combined into one message or the next gives the same value until a remote
+// operation lands between the two, and the model then could not tell which message took it.
+task automatic test_atomic_random_remote();
+  line_addr_t shared[$];
+  line_addr_t own[$];
+  for (int unsigned i = 0; i < Ways + 1; i++) shared.push_back(line_at(6, 8 + i));
+  shared.push_back(line_at(7, 8));
+  for (int unsigned i = 0; i < 2; i++) own.push_back(line_at(7, 9 + i));
+  u_l2.set_random_latency(2, 60);
+  u_l2.set_credit_delay(0, 3);
+  u_l2.set_rsp_gap_rate(100);
+  set_cmb_timeout($urandom_range(40, 4));
+  atomic_remote_run = 1'b1;
+  fork
+    begin
+      for (int unsigned n = 0; n < (Large ? 5000 : 3000); n++) begin
+        int unsigned w = $urandom_range(Waves - 1, 0);
+        bit is_own = $urandom_range(3, 0) == 0;
+        line_addr_t l = is_own ? own[$urandom_range(own.size()-1, 0)] :
+            shared[$urandom_range(shared.size()-1, 0)];
+        int unsigned kind = $urandom_range(99, 0);
+        bit wide = $urandom_range(3, 0) == 0;
+        scope_e scope = scope_e'($urandom_range(2, is_own ? 0 : 1));
+        if (n % 1000 == 0) begin
+          int unsigned phase = (n / 1000) % 3;
+          u_coal.set_backpressure(phase == 0 ? 0 : 150, phase == 1 ? 300 : 50,
+                                  phase == 2 ? 300 : 0, phase == 1 ? 300 : 100);
+        end
+        while (u_coal.queued() > 3) @(posedge clk);
+        if (kind < 40) begin
+          bit ret = kind >= 28;
+          amo_e amo = amo_e'($urandom_range(7, 0));
+          line_data_t operands = atomic_operands(wide);
+          if (!ret && !is_own) begin
+            amo = $urandom_range(1, 0) ? AMO_ADD : AMO_XOR;
+            operands = random_line();
+          end
+          void'(send_atomic(w, l, atomic_mask(wide, sparse_lanes()), amo, wide, ret, scope,
+                            operands));
+        end else if (kind < 65) begin
+          void'(send_load(w, l, random_mask(), $urandom_range(19, 0) == 0 ? SCOPE_SYS : SCOPE_DEV));
+        end else if (kind < 80) begin
+          void'(send_store(w, l, random_mask()));
+        end else if (kind < 87) begin
+          void'(send_acquire(w, scope_e'($urandom_range(2, 0))));
+        end else if (kind < 95) begin
+          void'(send_release(w, scope_e'($urandom_range(2, 0))));
+        end else begin
+          wait_cycles($urandom_range(20, 1));
+        end
+      end
+      wait_quiet();
+      atomic_remote_run = 1'b0;
+    end
+    atomic_remote_unit(shared, 1'b1, 16);
+    atomic_remote_unit(shared, 1'b1, 16);
+  join
+  u_coal.set_backpressure(0, 0, 0, 0);
+  drain_all();
+  $display("%0d remote operations, %0d of them met pending atomics of this block",
+           u_ref.remote_ops_applied, u_ref.remote_met_pending);
+  if (u_ref.remote_met_pending == 0)
+    u_ref.fail("no remote operation reached L2 while atomics of this block were pending");
+endtask
+
+// returning atomics answered with a data error, with loads and atomics of the wave behind them
+task automatic test_atomic_ret_error();
+  line_addr_t pool[$];
+  int unsigned errors_before;
+  int unsigned injected_before;
+  for (int unsigned i = 0; i < 4; i++) pool.push_back(fresh_line());
+  u_l2.set_random_latency(4, 40);
+  u_l2.set_error_kinds(8'(1 << LINK_ATOMIC));
+
+  for (int unsigned round = 0; round < 16; round++) begin
+    int unsigned w = round % Waves;
+    line_addr_t x = pool[round%pool.size()];
+    line_addr_t y = pool[(round+1)%pool.size()];
+    bit wide = round[2];
+    scope_e scope = round[0] ? SCOPE_SYS : SCOPE_DEV;
+    if (round % 4 == 3) begin
+      void'(send_load(w, x));
+      wait_quiet();
+    end
+    errors_before = u_ref.error_responses;
+    injected_before = u_l2.read_errors_injected;
+    u_l2.set_read_error_rate(1000);
+    void'(send_atomic(w, x, atomic_mask(wide, sparse_lanes()), amo_e'(round % 8), wide, 1'b1,
+                      scope, atomic_operands(wide)));
+    void'(send_load(w, x, lane_bytes(sparse_lanes())));
+    void'(send_atomic(w, y, atomic_mask(wide, sparse_lanes()), AMO_ADD, wide, 1'b1, SCOPE_DEV,
+                      atomic_operands(wide)));
+    void'(send_load(w, y, random_mask()));
+    void'(send_reduce((w + 1) % Waves, x, lane_bytes(sparse_lanes())));
+    void'(send_load(w, x, random_mask()));
+    wait_quiet();
+    if (u_l2.read_errors_injected - injected_before != 2 ||
+        u_ref.error_responses - errors_before != 2) begin
+      u_ref.fail($sformatf("round %0d: %0d atomic errors injected, %0d responses with error",
+                           round, u_l2.read_errors_injected - injected_before,
+                           u_ref.error_responses - errors_before));
+    end
+
+    // the same lines without errors see none of the failed operations
+    u_l2.set_read_error_rate(0);
+    void'(send_atomic(w, x, atomic_mask(wide, sparse_lanes()), AMO_ADD, wide, 1'b1, scope,
+                      atomic_operands(wide)));
+    void'(send_load(w, x));
+    void'(send_release(w));
+    void'(send_load((w + 1) % Waves, y));
+    wait_quiet();
+  end
+
+  // random traffic with a data error on a quarter of the returning atomics
+  u_l2.set_random_latency(4, 50);
+  u_l2.set_read_error_rate(250);
+  u_coal.set_backpressure(100, 250, 0, 100);
+  errors_before = u_ref.error_responses;
+  for (int unsigned n = 0; n < (Large ? 3000 : 2000); n++) begin
+    int unsigned w = $urandom_range(Waves - 1, 0);
+    line_addr_t l = pool[$urandom_range(pool.size()-1, 0)];
+    int unsigned kind = $urandom_range(99, 0);
+    bit wide = $urandom_range(1, 0);
+    while (u_coal.queued() > 3) @(posedge clk);
+    if (kind < 40) begin
+      void'(send_atomic(w, l, atomic_mask(wide, sparse_lanes()), amo_e'($urandom_range(7, 0)),
+                        wide, 1'b1, scope_e'($urandom_range(2, 0)), atomic_operands(wide)));
+    end else if (kind < 65) begin
+      void'(send_load(w, l, random_mask()));
+    end else if (kind < 75) begin
+      void'(send_reduce(w, l, atomic_mask(wide, sparse_lanes()), amo_e'($urandom_range(7, 0)),
+                        wide));
+    end else if (kind < 85) begin
+      void'(send_store(w, l, random_mask()));
+    end else if (kind < 93) begin
+      void'(send_release(w, scope_e'($urandom_range(2, 0))));
+    end else begin
+      void'(send_acquire(w, scope_e'($urandom_range(2, 0))));
+    end
+  end
+  wait_quiet();
+  u_l2.set_read_error_rate(0);
+  u_coal.set_backpressure(0, 0, 0, 0);
+  $display("%0d returning atomics answered with a data error, %0d responses with error",
+           u_l2.read_errors_injected, u_ref.error_responses);
+  if (u_ref.error_responses == errors_before) u_ref.fail("no returning atomic saw a data error");
+  if (u_ref.atomic_failed.num() != 0) begin
+    u_ref.fail($sformatf("%0d failed atomics never returned", u_ref.atomic_failed.num()));
+  end
+  u_l2.set_error_kinds('1);
+  drain_all();
+endtask
+
+// reductions and written-through workgroup atomics acknowledged with an error
+task automatic test_atomic_ack_error();
+  line_addr_t pool[$];
+  u_l2.set_fixed_latency(20);
+  for (int unsigned round = 0; round < 12; round++) begin
+    line_addr_t x = fresh_line();
+    int unsigned writer = round % Waves;
+    int unsigned partner = (round + 1) % Waves;
+    int unsigned reader = (round + 2) % Waves;
+    bit in_place = round % 2 == 1;
+    bit wide = round[1];
+    int unsigned rel_before = u_ref.rel_done[writer];
+    int unsigned reduces_before = u_ref.reduce_msgs;
+    int unsigned atomics_before = u_ref.atomic_msgs;
+    int unsigned reads_before;
+    longint start;
+    void'(send_load(writer, x));
+    void'(send_load(reader, x));
+    wait_quiet();
+    u_l2.set_ack_error_rate(1000);
+    if (in_place) begin
+      u_l2.set_error_kinds(8'(1 << LINK_WRITE));
+      void'(send_atomic(writer, x, atomic_mask(wide, 32'h0000_0f01), round[2] ? AMO_XOR : AMO_ADD,
+                        wide, round[2], SCOPE_WG, random_line()));
+      void'(send_release(writer));
+    end else begin
+      u_l2.set_error_kinds(8'(1 << LINK_REDUCE));
+      void'(send_atomic(writer, x, atomic_mask(wide, 32'h0000_00f3), AMO_ADD, wide, 1'b0,
+                        SCOPE_DEV, random_line()));
+      void'(send_atomic(partner, x, atomic_mask(wide, 32'h0000_0f30), AMO_ADD, wide, 1'b0,
+                        round[2] ? SCOPE_SYS : SCOPE_DEV, random_line()));
+      void'(send_release(writer));
+      void'(send_release(partner));
+    end
+    start = u_ref.cycle;
+    while (u_ref.rel_done[writer] == rel_before && u_ref.cycle - start < 2000) @(posedge clk);
+    u_l2.set_ack_error_rate(0);
+    wait_quiet();
+    if (round < 2) begin
+      regs_expect_error(1 << ERR_LINK_ACK, 0, '0, "acknowledgement error of an atomic");
+      regs_clear_errors();
+    end
+
+    // past the grace of 16 cycles every load misses and reads L2
+    wait_cycles(20);
+    reads_before = regs_reads_to(x);
+    void'(send_load(reader, x));
+    void'(send_load(writer, x));
+    wait_quiet();
+    if (regs_reads_to(x) == reads_before) begin
+      u_ref.fail($sformatf("round %0d: line %h was not invalidated after the failed write", round,
+                           x));
+    end
+    if (in_place && (u_ref.reduce_msgs != reduces_before || u_ref.atomic_msgs != atomics_before)) begin
+      u_ref.fail($sformatf("round %0d: the workgroup atomic did not run in place", round));
+    end
+
+    // the next write of the writer is clean
+    void'(send_atomic(writer, x, atomic_mask(wide, 32'h0000_0003), AMO_ADD, wide, 1'b0, SCOPE_DEV,
+                      random_line()));
+    void'(send_release(writer));
+    void'(send_load(partner, x));
+    wait_quiet();
+  end
+
+  // random reductions, returning atomics and stores, with acknowledgement errors on writes and
+  // reductions; operations that change every value, so a failed message names its requests
+  for (int unsigned i = 0; i < 6; i++) pool.push_back(line_at(10 + i % 3, 20 + i));
+  u_l2.set_random_latency(4, 50);
+  u_l2.set_error_kinds(8'((1 << LINK_WRITE) | (1 << LINK_REDUCE)));
+  u_l2.set_ack_error_rate(80);
+  for (int unsigned n = 0; n < (Large ? 3000 : 2000); n++) begin
+    int unsigned w = $urandom_range(Waves - 1, 0);
+    int unsigned kind = $urandom_range(99, 0);
+    line_addr_t l = pool[$urandom_range(pool.size()-1, 0)];
+    bit wide = $urandom_range(3, 0) == 0;
+    while (u_coal.queued() > 3) @(posedge clk);
+    if (kind < 35) begin
+      void'(send_atomic(w, l, atomic_mask(wide, sparse_lanes()), $urandom_range(1, 0) ? AMO_ADD :
+                        AMO_XOR, wide, 1'b0, $urandom_range(1, 0) ? SCOPE_SYS : SCOPE_DEV,
+                        random_line()));
+    end else if (kind < 42) begin
+      void'(send_atomic(w, l, atomic_mask(wide, sparse_lanes()), amo_e'($urandom_range(7, 0)),
+                        wide, 1'b1, SCOPE_DEV, atomic_operands(wide)));
+    end else if (kind < 65) begin
+      void'(send_load(w, l, random_mask()));
+    end else if (kind < 80) begin
+      void'(send_store(w, l, random_mask()));
+    end else if (kind < 92) begin
+      void'(send_release(w, scope_e'($urandom_range(2, 0))));
+    end else begin
+      void'(send_acquire(w, scope_e'($urandom_range(2, 0))));
+    end
+  end
+  regs_settle();
+  u_l2.set_ack_error_rate(0);
+  u_l2.set_error_kinds('1);
+  $display("%0d acknowledgement errors injected", u_l2.ack_errors_injected);
+  if (u_l2.ack_errors_injected == 0) u_ref.fail("no acknowledgement error was injected");
+  regs_clear_errors();
+  drain_all();
+endtask
+
+// lines with reductions open, pushed or being sent, and returning atomics outstanding, at reset
+bit atomic_open_line[line_addr_t];
+bit atomic_reduce_tag[link_tag_t];
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    atomic_open_line.delete();
+    atomic_reduce_tag.delete();
+  end else begin
+    if (req_valid && req_ready && req.op == OP_ATOMIC && !req.amo_return && req.scope != SCOPE_WG)
+      atomic_open_line[req.line] = 1'b1;
+    if (link_req_valid && link_req.kind == LINK_REDUCE) begin
+      atomic_open_line.delete(link_req.line);
+      atomic_reduce_tag[link_req.tag] = 1'b1;
+    end
+    if (link_rsp_valid && link_rsp.kind == LINK_RSP_ACK) atomic_reduce_tag.delete(link_rsp.tag);
+  end
+end
+
+function automatic int unsigned atomic_returns_outstanding();
+  int unsigned n = 0;
+  for (int unsigned w = 0; w < Waves; w++) begin
+    for (int i = 0; i < u_ref.load_q[w].size(); i++) if (u_ref.load_q[w][i].atomic) n++;
+  end
+  return n;
+endfunction
+
+// Reset with the coalescer held out of it, so that the atomic it offers in reset is taken in the
+// first cycle after.
+task automatic atomic_reset_now(req_t first, output bit accepted);
+  coal_hold = 1'b1;
+  @(posedge clk);
+  #0.25;
+  rst_n = 1'b0;
+  @(negedge clk);
+  touch(first.line);
+  void'(u_coal.push(first));
+  repeat (4) begin
+    @(posedge clk);
+    #0.25;
+    if (apb_pready !== 1'b0) u_ref.fail("apb_pready high in reset");
+  end
+  foreach (u_ref.lines[i]) u_ref.settle_line(u_ref.lines[i], u_l2.peek(u_ref.lines[i]));
+  @(negedge clk);
+  regs_first_edge = 1;
+  rst_n = 1'b1;
+  @(posedge clk);
+  @(negedge clk);
+  coal_hold = 1'b0;
+  accepted = regs_first_accept;
+endtask
+
+task automatic atomic_reset_traffic(line_addr_t pool[$], int unsigned steps);
+  for (int unsigned n = 0; n < steps; n++) begin
+    int unsigned w = $urandom_range(Waves - 1, 0);
+    int unsigned kind = $urandom_range(99, 0);
+    line_addr_t l = pool[$urandom_range(pool.size()-1, 0)];
+    bit wide = $urandom_range(3, 0) == 0;
+    while (u_coal.queued() > 3) @(posedge clk);
+    if (kind < 40) begin
+      void'(send_atomic(w, l, atomic_mask(wide, sparse_lanes()), amo_e'($urandom_range(7, 0)),
+                        wide, 1'b0, $urandom_range(3, 0) == 0 ? SCOPE_SYS : SCOPE_DEV,
+                        atomic_operands(wide)));
+    end else if (kind < 60) begin
+      void'(send_atomic(w, l, atomic_mask(wide, sparse_lanes()), amo_e'($urandom_range(7, 0)),
+                        wide, 1'b1, scope_e'($urandom_range(2, 1)), atomic_operands(wide)));
+    end else if (kind < 75) begin
+      void'(send_load(w, l, random_mask()));
+    end else if (kind < 85) begin
+      void'(send_store(w, l, random_mask()));
+    end else if (kind < 93) begin
+      void'(send_release(w, scope_e'($urandom_range(2, 0))));
+    end else begin
+      void'(send_acquire(w, scope_e'($urandom_range(2, 0))));
+    end
+  end
+endtask
+
+// reset with atomics in flight, an atomic in the first cycle after it, then checked traffic
+task automatic test_atomic_reset();
+  line_addr_t pool[$];
+  int unsigned open_resets = 0;
+  int unsigned sending_resets = 0;
+  int unsigned return_resets = 0;
+  for (int unsigned i = 0; i < 6; i++) pool.push_back(line_at(24 + i % 3, 30 + i));
+  for (int unsigned round = 0; round < 12; round++) begin
+    req_t first;
+    bit accepted;
+    bit wide = round[2];
+    int unsigned open_lines;
+    int unsigned sending;
+    int unsigned returns;
+    u_l2.set_random_latency(30, 120);
+    u_l2.set_credit_delay(0, 12);
+    u_coal.set_backpressure(round % 2 ? 100 : 0, 100, 0, 100);
+    set_cmb_timeout(round % 3 == 0 ? 30 : 600);
+    atomic_reset_traffic(pool, $urandom_range(300, 40));
+    wait_cycles($urandom_range(round % 2 ? 40 : 4, 0));
+
+    // requests not yet offered are dropped, and the one offered is taken first
+    while (u_coal.pending.size() != 0) void'(u_coal.pending.pop_back());
+    while (u_coal.req_valid_o) @(posedge clk);
+    open_lines = atomic_open_line.num();
+    sending = atomic_reduce_tag.num();
+    returns = atomic_returns_outstanding();
+    $display("reset %0d: %0d lines with reductions not yet sent, %0d REDUCE messages unacknowledged, %0d write messages with data to send, %0d returning atomics outstanding",
+             round, open_lines, sending, u_l2.awaiting_data.size(), returns);
+    open_resets += open_lines != 0;
+    sending_resets += sending != 0;
+    return_resets += returns != 0;
+    first = atomic_req(round % Waves, pool[round%pool.size()], atomic_mask(wide, sparse_lanes()),
+                       amo_e'(round % 8), wide, round[0], SCOPE_DEV, atomic_operands(wide));
+    atomic_reset_now(first, accepted);
+    if (!accepted) u_ref.fail($sformatf("reset %0d: atomic not accepted in the first cycle", round));
+
+    // checked traffic after the reset, then quiet
+    u_coal.set_backpressure(0, 0, 0, 0);
+    atomic_reset_traffic(pool, 80);
+    regs_settle();
+  end
+  if (open_resets == 0 || sending_resets == 0 || return_resets == 0) begin
+    u_ref.fail($sformatf(
+               "resets with open reductions %0d, with REDUCE messages in flight %0d, with returning atomics outstanding %0d",
+               open_resets, sending_resets, return_resets));
+  end
+  drain_all();
+endtask
+
 task automatic run_atomic_test(string name, output bit found);
   found = 1'b1;
   case (name)
     "atomic_hot_counter": test_atomic_hot_counter(1'b0);
     "atomic_hot_release": test_atomic_hot_counter(1'b1);
+    "atomic_hot_counter_remote": test_atomic_hot_counter(1'b0, 1'b1);
+    "atomic_random_remote": test_atomic_random_remote();
+    "atomic_ret_error": test_atomic_ret_error();
+    "atomic_ack_error": test_atomic_ack_error();
+    "atomic_reset": test_atomic_reset();
     "atomic_load_pending": test_atomic_load_pending();
     "atomic_dr1_fill": test_atomic_dr1();
     "atomic_dr4_release": test_atomic_dr4();
