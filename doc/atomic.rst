@@ -160,6 +160,46 @@ combining entry (or the single wave of a returning atomic). The acknowledgement 
 ``LINK_ATOMIC`` message, which L2 sends only after performing the atomic. The write-through of an
 in-place atomic is counted through its write-combining entry.
 
+Remote operations on the same word
+----------------------------------
+
+Other compute units write and reduce the same memory, and their operations reach the L2 on their
+own paths. The L2 applies every write, reduction and atomic to a word as one indivisible step, one
+at a time, in the order in which it receives them. The order between an operation of a remote unit
+and a message of this block is free. The messages of this block to one line arrive in pipe order,
+which is the order in which the front side accepted their requests.
+
+When a remote write or a remote reduction meets pending reductions and atomics of this block on
+the same word, exactly these outcomes are allowed:
+
+- The final value of the word is the result of applying every operation once, in some order that
+  keeps the order of each source. Each remote unit is one source, and this block is another.
+- The old value returned by a returning atomic is the value of the word just before that atomic,
+  in the same order.
+
+Nothing else may be observed. In particular no lane operation is lost or applied twice, and no
+word or 64-bit pair ends with part of one step and part of another. The cases below follow from
+the rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - This block
+     - Outcome against a remote write or reduction
+   * - Reductions merged in one combining entry
+     - They reach the L2 as one message, which is applied in one step. The remote operation lands
+       before or after all of them.
+   * - Returning atomic
+     - Its old value includes the remote operation exactly when the L2 applied that operation
+       first.
+   * - Workgroup atomic performed in place
+     - The result is computed on the copy in the L1 and reaches the L2 as a write, so towards
+       remote units it behaves as a store of that result. A remote operation applied between the
+       fill of the line and the write-through is overwritten on the words of the atomic.
+   * - Reduction acknowledged with an error, or returning atomic answered with a data error
+     - It was not performed and takes no place in the order.
+
 Unit ports (``al1_atomic``)
 ---------------------------
 

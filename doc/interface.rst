@@ -297,6 +297,10 @@ order in which the L2 performs the L1's link messages. The cases below give the 
        exactly once.
    * - two releases of one wave
      - Each gets its own completion, in request order.
+   * - pending reduction or atomic, and a remote write or reduction to the same word
+     - The order between them is free. The L2 applies each of them once and whole, and a
+       returning atomic returns the value just before it in the L2's order. The cases are listed
+       under "Remote operations on the same word" in the atomic unit reference.
 
 Requests of different waves to different lines are independent, except that they share the
 pipeline, the MSHRs and the link queues. The order in which different waves' responses and
