@@ -1600,9 +1600,11 @@ module tb_ref_model
 
   // An L2 write reported at the last edge before a reset is taken at the reset, because the
   // reset clears the report before the next edge.
+  bit running = 1'b0;
+
   always @(negedge rst_ni) begin
-    if (wr_valid_i === 1'b1 && wr_failed_i) l2_write_failed(wr_line_i, wr_mask_i, wr_data_i);
-    else if (wr_valid_i === 1'b1) l2_write(wr_line_i, wr_mask_i, wr_data_i, wr_remote_i);
+    if (running && wr_valid_i && wr_failed_i) l2_write_failed(wr_line_i, wr_mask_i, wr_data_i);
+    else if (running && wr_valid_i) l2_write(wr_line_i, wr_mask_i, wr_data_i, wr_remote_i);
   end
 
   // end of test: every lane operation applied exactly once, or lost to a failed write or a reset
@@ -1632,6 +1634,7 @@ module tb_ref_model
 
   // event order within a cycle: L2 effects, front side, then the outputs
   always @(posedge clk_i) begin
+    running <= rst_ni;
     if (!rst_ni) begin
       reset_sys_rel_check();
       forget_in_flight();
