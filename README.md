@@ -157,8 +157,14 @@ the whole target took about 8 minutes on one thread per run.
 - The invalidate queue after write errors holds one entry per write tag. A storm of error
   acknowledgements that outruns the internal invalidate operations would overflow it, which an
   assertion reports.
-- The atomic tests inject no link errors, and a returning atomic that gets a data error is not
-  tested. There is no reset test with atomics in flight.
+- The atomic tests `atomic_hot_counter_remote`, `atomic_random_remote`, `atomic_ret_error`,
+  `atomic_ack_error` and `atomic_reset` have not yet completed a run on either build. Their first
+  run stopped at the start of simulation on a fault of the reference model, which is fixed, and
+  the small testbench build of that run ran out of memory.
+- The specification leaves open whether a release of a wave reports the data error of one of its
+  returning atomics. The reference model accepts either.
+- The reference model cannot order a remote operation against a pending workgroup atomic, so the
+  tests keep remote units off the lines that workgroup atomics use.
 - CI takes longer than the ten minutes aimed at. On 8 cores `make lint test` took about 11
   minutes, most of it compiling the four testbench builds, and `make elab` spends about a quarter
   of an hour in Yosys's check of the flattened large build. The bit-level loop search that elab
