@@ -157,8 +157,10 @@ the whole target took about 8 minutes on one thread per run.
   A keeps its own line, and a response that then starts while every line is taken completes with
   the error flag, or is dropped and never completes if the extra line is taken as well. Only an
   L2 that breaks the link protocol twice in quick succession can cause it.
-- The atomic tests inject no link errors, and a returning atomic that gets a data error is not
-  tested. There is no reset test with atomics in flight.
+- The specification leaves open whether a release of a wave reports the data error of one of its
+  returning atomics. The reference model accepts either.
+- The reference model cannot order a remote operation against a pending workgroup atomic, so the
+  tests keep remote units off the lines that workgroup atomics use.
 - CI takes longer than the ten minutes aimed at. On 8 cores `make lint test` took about 11
   minutes, most of it compiling the four testbench builds, and `make elab` spends about a quarter
   of an hour in Yosys's check of the flattened large build. The bit-level loop search that elab
