@@ -30,7 +30,7 @@ SIM_FLAGS := --binary --timing --assert --timescale 1ns/1ps --x-assign unique \
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
 
-.PHONY: all lint test elab formal model synth mutants clean check-macro-libs $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: all lint test elab formal model synth pnr gates mutants clean check-macro-libs check-flow $(LINT_TARGETS) $(ELAB_TARGETS)
 
 all: lint test elab
 
@@ -88,13 +88,67 @@ SYNTH_JOBS ?= 2
 ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(abspath $(SYNTH_DIR)) NUM_CORES=$(SYNTH_JOBS)
 
-synth:
-	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set, so the ORFS flow cannot run" >&2; exit 1; }
+synth: check-flow
 	$(ORFS) synth
 	@rm -rf $(SYNTH_DIR)/timing && mkdir -p $(SYNTH_DIR)/timing
-	$(ORFS) run RUN_SCRIPT=$(abspath syn/report.tcl) RUN_LOG_NAME_STEM=al1_timing \
-	  AL1_REPORT_DIR=$(abspath $(SYNTH_DIR)/timing)
-	python3 syn/summary.py $(SYNTH_DIR)/timing
+	AL1_BEFORE_PLACEMENT=1 $(ORFS) run RUN_SCRIPT=$(abspath syn/report.tcl) \
+	  RUN_LOG_NAME_STEM=al1_timing AL1_REPORT_DIR=$(abspath $(SYNTH_DIR)/timing)
+	python3 syn/summary.py synth $(SYNTH_DIR)/timing
+
+# One unit, or al1_top at reduced sizes, through the whole ORFS flow. PNR_UNIT names the top
+# module and PNR_PARAMS overrides its parameters, for example PNR_PARAMS="CmbEntries 4".
+# The run stops after synthesis when the unit is past PNR_MAX_CELLS.
+PNR_UNIT ?= al1_epoch_mgr
+PNR_PARAMS ?=
+PNR_JOBS ?= 3
+PNR_MAX_CELLS ?= 40000
+PNR_NAME = $(subst $(eval) ,_,$(strip $(PNR_UNIT) $(PNR_PARAMS)))
+PNR_DIR = $(BUILD_DIR)/pnr/$(PNR_NAME)
+ORFS_PNR = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
+  WORK_HOME=$(abspath $(PNR_DIR)) NUM_CORES=$(PNR_JOBS) AL1_UNIT=$(PNR_UNIT) \
+  AL1_PARAMS="$(PNR_PARAMS)"
+
+pnr: check-flow
+	$(ORFS_PNR) synth
+	@rm -rf $(PNR_DIR)/synth_timing && mkdir -p $(PNR_DIR)/synth_timing
+	AL1_BEFORE_PLACEMENT=1 $(ORFS_PNR) run RUN_SCRIPT=$(abspath syn/report.tcl) \
+	  RUN_LOG_NAME_STEM=al1_timing AL1_REPORT_DIR=$(abspath $(PNR_DIR)/synth_timing)
+	python3 syn/summary.py synth --max-cells $(PNR_MAX_CELLS) --cells-only $(PNR_DIR)/synth_timing
+	$(ORFS_PNR) finish
+	@rm -rf $(PNR_DIR)/layout && mkdir -p $(PNR_DIR)/layout
+	$(ORFS_PNR) run RUN_SCRIPT=$(abspath syn/layout_report.tcl) RUN_LOG_NAME_STEM=al1_layout \
+	  AL1_REPORT_DIR=$(abspath $(PNR_DIR)/layout)
+	python3 syn/summary.py layout \
+	  --route-metrics $(PNR_DIR)/logs/asap7/$(PNR_UNIT)/base/5_2_route.json $(PNR_DIR)/layout
+
+# Gate-level checks of the layout run named by PNR_UNIT: the reset check of its netlist in Icarus
+# with the ASAP7 cell models, then one top-level test of the large build with the netlist in place
+# of the unit's RTL. Inputs named in GATES_KNOWN come from reset registers at the top level.
+GATES_TEST ?= smoke
+GATES_KNOWN_al1_epoch_mgr := ctrl_i
+GATES_KNOWN_al1_mshr := cur_epoch_i
+GATES_KNOWN ?= $(GATES_KNOWN_$(PNR_UNIT))
+GATES_DIR = $(BUILD_DIR)/gates/$(PNR_NAME)
+PNR_NETLIST = $(PNR_DIR)/results/asap7/$(PNR_UNIT)/base/6_final.v
+
+gates: check-flow
+	@test -z "$(PNR_PARAMS)" || { echo "error: the top-level test takes a unit laid out at the large build's sizes" >&2; exit 1; }
+	python3 dv/gates/gates.py reset --netlist $(PNR_NETLIST) --top $(PNR_UNIT) \
+	  --out $(GATES_DIR)/reset --known $(GATES_KNOWN)
+	python3 dv/gates/gates.py netlist --netlist $(PNR_NETLIST) --top $(PNR_UNIT) \
+	  --out $(GATES_DIR)/netlist --macro-libs $(MACRO_LIBS)
+	@mkdir -p $(GATES_DIR)/top
+	$(VERILATOR) $(SIM_FLAGS) -j $(JOBS) --top-module tb_top -Mdir $(GATES_DIR)/top -o Vtb_top \
+	  -f $(GATES_DIR)/netlist/sim.f > $(GATES_DIR)/top/build.log 2>&1 || \
+	  { echo "error: testbench build failed, see $(GATES_DIR)/top/build.log" >&2; exit 1; }
+	timeout $(TEST_TIMEOUT) $(GATES_DIR)/top/Vtb_top +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	  +seed=$(SEED) +test=$(GATES_TEST) > $(GATES_DIR)/top/$(GATES_TEST).log 2>&1; \
+	  status=$$?; tail -n 5 $(GATES_DIR)/top/$(GATES_TEST).log; test $$status -eq 0 && \
+	  grep -q '^TEST PASSED' $(GATES_DIR)/top/$(GATES_TEST).log && \
+	  ! grep -Eq '%Error|%Fatal|TEST FAILED' $(GATES_DIR)/top/$(GATES_TEST).log
+
+check-flow:
+	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set, so the ORFS flow cannot run" >&2; exit 1; }
 
 # every row of dv/mutants.tsv, each applied to its own copy of the repository
 mutants:

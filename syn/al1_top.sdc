@@ -1,4 +1,4 @@
-current_design al1_top
+current_design $::env(DESIGN_NAME)
 
 set clk_period 2222
 set io_max_delay 444
@@ -13,6 +13,9 @@ set_input_delay -min $io_min_delay -clock clk_i $data_inputs
 set_output_delay -max $io_max_delay -clock clk_i [all_outputs]
 set_output_delay -min $io_min_delay -clock clk_i [all_outputs]
 
-# The reset net is unbuffered before placement, so its paths are not timed here. Only the
-# data pins are checked at this stage.
-set_false_path -from [get_ports rst_ni]
+# Before placement the reset is one unbuffered net with a load on every control flop, so the
+# timing check after synthesis leaves its recovery and removal paths out. The layout flow
+# buffers the net and times it.
+if {[info exists ::env(AL1_BEFORE_PLACEMENT)]} {
+  set_false_path -from [get_ports rst_ni]
+}

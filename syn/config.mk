@@ -1,13 +1,19 @@
 AL1_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
+# A layout run names one unit and may override its parameters (a Tcl dict of name and value).
+# The defaults of every unit are those of the large build.
+AL1_UNIT ?= al1_top
+AL1_PARAMS ?=
+
 export PLATFORM = asap7
-export DESIGN_NAME = al1_top
-export DESIGN_NICKNAME = al1_large
+export DESIGN_NAME = $(AL1_UNIT)
+export DESIGN_NICKNAME = $(AL1_UNIT)
 
 # sources
 export SYNTH_HDL_FRONTEND = slang
 export VERILOG_FILES = $(addprefix $(AL1_ROOT)/,$(filter %.sv,$(shell sed 's://.*::' $(AL1_ROOT)/rtl/al1_large.f)))
 export VERILOG_INCLUDE_DIRS = $(AL1_ROOT)/rtl
+export VERILOG_TOP_PARAMS = $(AL1_PARAMS)
 export SDC_FILE = $(AL1_ROOT)/syn/al1_top.sdc
 
 # synthesis
@@ -20,9 +26,15 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# macros instantiated by the RAM wrappers at the large build
-AL1_MACROS = fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64
+# macros the RAM wrappers can instantiate at the large build and at reduced sizes
+AL1_MACROS = fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach macro,$(AL1_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(AL1_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# floorplan and placement
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60

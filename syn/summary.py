@@ -1,9 +1,27 @@
 #!/usr/bin/env python3
+import argparse
+import json
 import re
 import sys
 from pathlib import Path
 
 SHOWN_PATHS = 10
+LAYOUT_FIELDS = [
+    "cells",
+    "macros",
+    "unrouted_nets",
+    "wc_setup_slack",
+    "wc_setup_tns",
+    "wc_hold_slack",
+    "wc_hold_tns",
+    "bc_setup_slack",
+    "bc_setup_tns",
+    "bc_hold_slack",
+    "bc_hold_tns",
+    "setup_failing_endpoints",
+    "hold_failing_endpoints",
+]
+DRC_METRIC = "detailedroute__route__drc_errors"
 
 
 def fail(message):
@@ -48,32 +66,91 @@ def paths(path):
     return result
 
 
-def main():
-    if len(sys.argv) != 2:
-        fail("usage: summary.py <timing report folder>")
-    folder = Path(sys.argv[1])
+def row(name, value, digits=1):
+    print(f"{name:<24}{value:>10.{digits}f}")
+
+
+def synth(args):
+    folder = args.folder
     counts = fields(folder / "counts.rpt", ["cells", "macros"])
+    print(f"{'cells':<24}{int(counts['cells']):>10}")
+    print(f"{'macros':<24}{int(counts['macros']):>10}")
+    if args.max_cells is not None and counts["cells"] > args.max_cells:
+        fail(f"{int(counts['cells'])} cells, more than the {args.max_cells} a layout run takes")
+    if args.cells_only:
+        return 0
+
     endpoints = fields(folder / "endpoints.rpt", ["worst_slack", "tns", "failing_endpoints"])
     worst = paths(folder / "setup_paths.rpt")
-
     if abs(worst[0][0] - endpoints["worst_slack"]) > 0.5:
         fail("worst path slack and worst endpoint slack disagree")
 
     print("slow corner before placement, clock clk_i, times in ps")
-    print(f"{'cells':<20}{int(counts['cells']):>10}")
-    print(f"{'macros':<20}{int(counts['macros']):>10}")
-    print(f"{'worst slack':<20}{endpoints['worst_slack']:>10.1f}")
-    print(f"{'total neg. slack':<20}{endpoints['tns']:>10.1f}")
-    print(f"{'failing endpoints':<20}{int(endpoints['failing_endpoints']):>10}")
+    row("worst slack", endpoints["worst_slack"])
+    row("total neg. slack", endpoints["tns"])
+    print(f"{'failing endpoints':<24}{int(endpoints['failing_endpoints']):>10}")
     print()
     print(f"{'slack':>10}  start point -> end point")
     for slack, start, end in worst[:SHOWN_PATHS]:
         print(f"{slack:>10.1f}  {start} -> {end}")
 
-    # exit status 2 tells a timing failure apart from an unreadable report (1)
     if endpoints["failing_endpoints"] > 0:
         print("error: setup timing fails at the slow corner", file=sys.stderr)
-        sys.exit(2)
+        return 2
+    return 0
+
+
+def layout(args):
+    folder = args.folder
+    values = fields(folder / "layout.rpt", LAYOUT_FIELDS)
+    metrics = json.loads(read(args.route_metrics))
+    if DRC_METRIC not in metrics:
+        fail(f"{args.route_metrics}: no {DRC_METRIC}")
+    drc = int(metrics[DRC_METRIC])
+    for corner in ("wc", "bc"):
+        for check in ("setup", "hold"):
+            paths(folder / f"{corner}_{check}_paths.rpt")
+    unconstrained = read(folder / "unconstrained.rpt")
+
+    print("after detailed routing, clock clk_i, times in ps")
+    for name in ("cells", "macros", "unrouted_nets"):
+        print(f"{name.replace('_', ' '):<24}{int(values[name]):>10}")
+    print(f"{'router DRC violations':<24}{drc:>10}")
+    for name in LAYOUT_FIELDS[3:11]:
+        label = name.replace("_", " ").replace("wc", "WC").replace("bc", "BC")
+        row(label, values[name])
+    for name in LAYOUT_FIELDS[11:]:
+        print(f"{name.replace('_', ' '):<24}{int(values[name]):>10}")
+
+    errors = []
+    if values["unrouted_nets"] > 0:
+        errors.append("nets left unrouted")
+    if drc > 0:
+        errors.append("router DRC violations")
+    for name in LAYOUT_FIELDS[3:11]:
+        if name.endswith("_slack") and values[name] < 0:
+            errors.append(f"negative {name.replace('_', ' ')}")
+    if unconstrained.strip():
+        errors.append("unconstrained endpoints")
+    for message in errors:
+        print(f"error: {message}", file=sys.stderr)
+    return 2 if errors else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    stages = parser.add_subparsers(dest="stage", required=True)
+    before = stages.add_parser("synth")
+    before.add_argument("--max-cells", type=int)
+    before.add_argument("--cells-only", action="store_true")
+    before.add_argument("folder", type=Path)
+    after = stages.add_parser("layout")
+    after.add_argument("--route-metrics", type=Path, required=True)
+    after.add_argument("folder", type=Path)
+    args = parser.parse_args()
+
+    # exit status 2 tells a timing or layout failure apart from an unreadable report (1)
+    sys.exit(synth(args) if args.stage == "synth" else layout(args))
 
 
 if __name__ == "__main__":
