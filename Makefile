@@ -93,7 +93,7 @@ synth: check-flow
 	@rm -rf $(SYNTH_DIR)/timing && mkdir -p $(SYNTH_DIR)/timing
 	AL1_BEFORE_PLACEMENT=1 $(ORFS) run RUN_SCRIPT=$(abspath syn/report.tcl) \
 	  RUN_LOG_NAME_STEM=al1_timing AL1_REPORT_DIR=$(abspath $(SYNTH_DIR)/timing)
-	python3 syn/summary.py synth $(SYNTH_DIR)/timing
+	python3 syn/summary.py synth --combining $(SYNTH_DIR)/timing
 
 # One unit, or al1_top at reduced sizes, through the whole ORFS flow. PNR_UNIT names the top
 # module and PNR_PARAMS overrides its parameters, for example PNR_PARAMS="CmbEntries 4".

@@ -30,3 +30,15 @@ puts $file "worst_slack [format %.1f [sta::worst_slack -max]]"
 puts $file "tns [format %.1f [sta::total_negative_slack -max]]"
 puts $file "failing_endpoints [sta::endpoint_violation_count max]"
 close $file
+
+# combining accumulate path, from the accumulate registers into the entry data and the bypass
+# register of the atomic unit
+set combining_units {al1_top u_atomic. al1_atomic {}}
+if {[dict exists $combining_units $::env(DESIGN_NAME)]} {
+  set prefix [dict get $combining_units $::env(DESIGN_NAME)]
+  set combining [get_cells -quiet [list ${prefix}data_q* ${prefix}result_q*]]
+  if {[llength $combining] == 0} {
+    error "no combining entry registers found"
+  }
+  report_checks -path_delay max -to $combining -digits 1 > $out/combining_path.rpt
+}

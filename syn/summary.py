@@ -93,6 +93,11 @@ def synth(args):
     print(f"{'slack':>10}  start point -> end point")
     for slack, start, end in worst[:SHOWN_PATHS]:
         print(f"{slack:>10.1f}  {start} -> {end}")
+    if args.combining:
+        slack, start, end = paths(folder / "combining_path.rpt")[0]
+        print()
+        print("combining accumulate path")
+        print(f"{slack:>10.1f}  {start} -> {end}")
 
     if endpoints["failing_endpoints"] > 0:
         print("error: setup timing fails at the slow corner", file=sys.stderr)
@@ -143,6 +148,7 @@ def main():
     before = stages.add_parser("synth")
     before.add_argument("--max-cells", type=int)
     before.add_argument("--cells-only", action="store_true")
+    before.add_argument("--combining", action="store_true")
     before.add_argument("folder", type=Path)
     after = stages.add_parser("layout")
     after.add_argument("--route-metrics", type=Path, required=True)
