@@ -5,7 +5,9 @@ foreach lib $::env(WC_LIB_FILES) {
   read_liberty $lib
 }
 read_db $results/1_synth.odb
-read_sdc $results/1_synth.sdc
+# The constraints are read from the source, because the copy written at synthesis has its
+# conditions already resolved.
+read_sdc $::env(SDC_FILE)
 
 # cell and macro counts
 set cells 0

@@ -63,7 +63,7 @@ def paths(path):
         if not (start and end and slack):
             fail(f"{path}: path without start point, end point or slack")
         result.append((float(slack[1]), start[1], end[1]))
-    return result
+    return sorted(result)
 
 
 def row(name, value, digits=1):
