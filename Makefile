@@ -30,7 +30,7 @@ SIM_FLAGS := --binary --timing --assert --timescale 1ns/1ps --x-assign unique \
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
 
-.PHONY: all lint test elab formal model synth pnr gates mutants clean check-macro-libs check-flow $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: all lint test elab formal model synth pnr gates gates-reset mutants clean check-macro-libs check-flow $(LINT_TARGETS) $(ELAB_TARGETS)
 
 all: lint test elab
 
@@ -121,21 +121,27 @@ pnr: check-flow
 	python3 syn/summary.py layout \
 	  --route-metrics $(PNR_DIR)/logs/asap7/$(PNR_UNIT)/base/5_2_route.json $(PNR_DIR)/layout
 
-# Gate-level checks of the layout run named by PNR_UNIT: the reset check of its netlist in Icarus
-# with the ASAP7 cell models, then one top-level test of the large build with the netlist in place
-# of the unit's RTL. Inputs named in GATES_KNOWN come from reset registers at the top level.
+# Gate-level checks of the synthesized netlist of the layout run named by PNR_UNIT. gates-reset
+# runs it from unknown state in Icarus with the ASAP7 cell models, and gates adds one top-level
+# test of the large build with the netlist in place of the unit's RTL. Inputs named in
+# GATES_KNOWN come from reset registers at the top level.
 GATES_TEST ?= smoke
 GATES_KNOWN_al1_epoch_mgr := ctrl_i
 GATES_KNOWN_al1_mshr := cur_epoch_i
 GATES_KNOWN ?= $(GATES_KNOWN_$(PNR_UNIT))
+# the last flag of a write-data beat is registered with the data and read only with the valid
+GATES_PAYLOAD_al1_link := link_wd_last_o
+GATES_PAYLOAD ?= $(GATES_PAYLOAD_$(PNR_UNIT))
 GATES_DIR = $(BUILD_DIR)/gates/$(PNR_NAME)
-PNR_NETLIST = $(PNR_DIR)/results/asap7/$(PNR_UNIT)/base/6_final.v
+GATES_NETLIST ?= $(PNR_DIR)/results/asap7/$(PNR_UNIT)/base/1_2_yosys.v
 
-gates: check-flow
+gates-reset: check-flow
+	python3 dv/gates/gates.py reset --netlist $(GATES_NETLIST) --top $(PNR_UNIT) \
+	  --out $(GATES_DIR)/reset --known $(GATES_KNOWN) --payload $(GATES_PAYLOAD)
+
+gates: gates-reset
 	@test -z "$(PNR_PARAMS)" || { echo "error: the top-level test takes a unit laid out at the large build's sizes" >&2; exit 1; }
-	python3 dv/gates/gates.py reset --netlist $(PNR_NETLIST) --top $(PNR_UNIT) \
-	  --out $(GATES_DIR)/reset --known $(GATES_KNOWN)
-	python3 dv/gates/gates.py netlist --netlist $(PNR_NETLIST) --top $(PNR_UNIT) \
+	python3 dv/gates/gates.py netlist --netlist $(GATES_NETLIST) --top $(PNR_UNIT) \
 	  --out $(GATES_DIR)/netlist --macro-libs $(MACRO_LIBS)
 	@mkdir -p $(GATES_DIR)/top
 	$(VERILATOR) $(SIM_FLAGS) -j $(JOBS) --top-module tb_top -Mdir $(GATES_DIR)/top -o Vtb_top \

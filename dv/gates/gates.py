@@ -48,13 +48,14 @@ def run(command, log):
 
 # Icarus run of the netlist with the ASAP7 cell models. Every flop starts unknown, single-bit
 # inputs are held low and wider inputs stay unknown except those named in --known, which come
-# from reset registers at the top level. After reset every single-bit output must be known.
+# from reset registers at the top level. After reset every single-bit output must be known,
+# except those named in --payload, which travel with data and are read only under a valid.
 def reset_check(args):
     platform = flow_home()
     out = args.out
     out.mkdir(parents=True, exist_ok=True)
     port_list = ports(args.netlist, args.top)
-    for name in args.known:
+    for name in args.known + args.payload:
         if name not in [port[0] for port in port_list]:
             fail(f"{args.top} has no port {name}")
 
@@ -63,7 +64,7 @@ def reset_check(args):
     for name, direction, width in port_list:
         kind = "reg" if direction == "input" else "wire"
         lines.append(f"  {kind} [{width - 1}:0] {name};")
-        if direction == "output" and width == 1:
+        if direction == "output" and width == 1 and name not in args.payload:
             checked.append(name)
     if not checked:
         fail(f"{args.top} has no single-bit output to check")
@@ -174,6 +175,7 @@ def main():
     steps = parser.add_subparsers(dest="step", required=True)
     reset = steps.add_parser("reset")
     reset.add_argument("--known", nargs="*", default=[])
+    reset.add_argument("--payload", nargs="*", default=[])
     reset.add_argument("--macro-models", nargs="*", type=Path, default=[])
     simulate = steps.add_parser("netlist")
     simulate.add_argument("--macro-libs", nargs="*", type=Path, default=[])
