@@ -88,7 +88,9 @@ module al1_atomic
   amo_e                        amo_q         [CmbEntries];
   logic                        wide_q        [CmbEntries];
   byte_mask_t                  bytes_q       [CmbEntries];
-  line_data_t                  data_q        [CmbEntries];
+  // packed, so synthesis keeps the entries as flops and does not infer a memory past the flow's
+  // 4,096-bit limit
+  line_data_t [CmbEntries-1:0] data_q;
   logic       [     Waves-1:0] waves_q       [CmbEntries];
   logic       [     Waves-1:0] phases_q      [CmbEntries];
   ret_idx_t                    slot_q        [CmbEntries];
