@@ -96,9 +96,11 @@ synth:
 	  AL1_REPORT_DIR=$(abspath $(SYNTH_DIR)/timing)
 	python3 syn/summary.py $(SYNTH_DIR)/timing
 
-# every row of dv/mutants.tsv, each applied to its own copy of the repository
+# Every row of dv/mutants.tsv runs against its test in a copy of the repository under build/.
+# One testbench per kind is built with all of its faults, each one selected by +mutant=<id>.
 mutants:
-	MUTANT_DIR=$(abspath $(BUILD_DIR)/mutants) TEST_TIMEOUT=$(TEST_TIMEOUT) python3 scripts/mutants.py run-all
+	@MUTANT_DIR=$(abspath $(BUILD_DIR)/mutants) JOBS=$(JOBS) SEED=$(SEED) TEST_TIMEOUT=$(TEST_TIMEOUT) \
+	  SIM_FLAGS='$(SIM_FLAGS)' python3 scripts/mutants.py run
 
 clean:
 	rm -rf $(BUILD_DIR)

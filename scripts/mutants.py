@@ -5,25 +5,30 @@ import shutil
 import signal
 import subprocess
 import sys
-import tempfile
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants.tsv"
+WAIVED = ROOT / "dv" / "mutants_waived.txt"
+PROOFS = ROOT / "dv" / "eqy"
+KNOWN = ROOT / "dv" / "known_failing.txt"
 WORK = Path(os.environ.get("MUTANT_DIR", ROOT / "build" / "mutants")).resolve()
 COLUMNS = ["id", "file", "line", "old", "new", "unit", "test"]
 HEADER = (
-    "# Deliberate one-line faults in the RTL, used to check that the tests catch them.\n"
-    "# scripts/mutants.py applies each row to a copy of the repository, never to rtl/ itself.\n"
+    "# Deliberate test bugs: each row is a one-line fault that scripts/mutants.py plants in a copy\n"
+    "# of the RTL to show that its test catches it. The RTL itself never contains them.\n"
     "# Rows are only appended. A row is removed only when it does not build or its line is gone.\n"
 )
-TIME_LIMIT = int(os.environ.get("MUTANT_TIMEOUT", "3600"))
-TEST_LIMIT = int(os.environ.get("TEST_TIMEOUT", "600"))
-WAIVED = ROOT / "dv" / "mutants_waived.txt"
 MAX_WAIVED = 2
-PARALLEL = max(1, int(os.environ.get("MUTANT_JOBS", "4")))
-BUILD_JOBS = max(1, (os.cpu_count() or 2) // PARALLEL)
+NEAR = 60
+JOBS = max(1, int(os.environ.get("JOBS") or os.cpu_count() or 2))
+TEST_LIMIT = int(os.environ.get("TEST_TIMEOUT", "600"))
+BUILD_LIMIT = int(os.environ.get("BUILD_TIMEOUT", "3600"))
+PROOF_LIMIT = int(os.environ.get("PROOF_TIMEOUT", "900"))
+SEED = os.environ.get("SEED", "1")
+SELECT = "al1_mutant_pkg::active"
 
 UNITS = {
     "al1_tag_pipe": "tag_pipe",
@@ -35,13 +40,15 @@ UNITS = {
     "al1_ret_path": "data_banks",
     "al1_store_path": "store_path",
     "al1_wr_track": "store_path",
+    "al1_atomic": "atomic",
+    "al1_amo_alu": "atomic",
     "al1_link": "link",
     "al1_outq": "link",
     "al1_rsp_buf": "link",
     "al1_regs": "link",
     "al1_fifo": "fifo",
 }
-TESTS = {"fifo": "unit/tb_al1_fifo"}
+TESTS = {"fifo": "unit/tb_al1_fifo", "atomic": "unit/tb_al1_atomic"}
 DEFAULT_TEST = "large/random_mix"
 EXCLUDED = {"al1_pkg.sv", "al1_top.sv"}
 
@@ -66,6 +73,21 @@ CONTROL_NAMES = re.compile(
     r"epoch|head|tail|rr|free|avail|done)\w*\s*(\[[^\]]*\])*\s*(<=|=)(?!=)"
 )
 SKIPPED = re.compile(r"^\s*(logic|localparam|parameter|input|output|typedef|import|module|`|for\b)")
+OPEN = "([{"
+CLOSE = ")]}"
+
+MUTANT_PACKAGE = """package al1_mutant_pkg;
+
+  function automatic int unsigned selected();
+    int unsigned id;
+    if (!$value$plusargs("mutant=M%d", id)) id = 0;
+    return id;
+  endfunction
+
+  int unsigned active = selected();
+
+endpackage
+"""
 
 
 def fail(message):
@@ -156,8 +178,41 @@ def read_table():
     return rows
 
 
+def locate_all(rows):
+    """Find each row's old text at or near its recorded line; None where it is gone."""
+    found = {}
+    taken = {}
+    for row in sorted(rows, key=lambda row: int(row["line"])):
+        path = ROOT / row["file"]
+        found[row["id"]] = None
+        if not path.exists():
+            continue
+        lines = path.read_text().splitlines()
+        used = taken.setdefault(row["file"], set())
+        recorded = int(row["line"]) - 1
+        hits = [index for index, text in enumerate(lines)
+                if text.strip() == row["old"] and abs(index - recorded) <= NEAR
+                and index not in used]
+        if hits:
+            index = min(hits, key=lambda index: abs(index - recorded))
+            used.add(index)
+            found[row["id"]] = index
+    return found
+
+
+def is_control(row, index):
+    path = ROOT / row["file"]
+    return any(number == index + 1 and control
+               for number, _, control in candidate_lines(path))
+
+
 def draw(count):
     rows = read_table()
+    located = locate_all(rows)
+    gone = [row["id"] for row in rows if located[row["id"]] is None]
+    if gone:
+        fail(f"rows {', '.join(gone)} no longer match the RTL; remove them before drawing")
+    control_rows = sum(is_control(row, located[row["id"]]) for row in rows)
     taken = {(row["file"], row["old"]) for row in rows}
     pools = {True: [], False: []}
     for path in unit_files():
@@ -165,7 +220,9 @@ def draw(count):
         for number, text, control in candidate_lines(path):
             if (relative, text.strip()) not in taken:
                 pools[control].append((relative, number, text))
-    control_count = (count + 1) // 2
+
+    # keep half of the whole table in control logic
+    control_count = min(count, max(0, (len(rows) + count + 1) // 2 - control_rows))
     picked = shuf(pools[True], control_count) + shuf(pools[False], count - control_count)
     if len(picked) != count:
         fail(f"only {len(picked)} candidate lines for {count} mutants")
@@ -189,145 +246,395 @@ def draw(count):
             print("\t".join(row))
 
 
-def apply_row(copy, row):
-    path = copy / row["file"]
-    if not path.exists():
-        return "line gone"
-    lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if not (0 <= index < len(lines) and lines[index].strip() == row["old"]):
-        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
-            return "line gone"
-        index = matches[0]
-    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
-    path.write_text("".join(lines))
+def check(renumber):
+    rows = read_table()
+    located = locate_all(rows)
+    good = True
+    for row in rows:
+        index = located[row["id"]]
+        if index is None:
+            print(f"{row['id']}  {row['file']}:{row['line']}  gone")
+            good = False
+        elif index + 1 != int(row["line"]):
+            print(f"{row['id']}  {row['file']}:{row['line']}  found at line {index + 1}")
+    if renumber:
+        lines = TABLE.read_text().splitlines(keepends=True)
+        for position, text in enumerate(lines):
+            fields = text.rstrip("\n").split("\t")
+            if len(fields) == len(COLUMNS) and located.get(fields[0]) is not None:
+                fields[2] = str(located[fields[0]] + 1)
+                lines[position] = "\t".join(fields) + "\n"
+        TABLE.write_text("".join(lines))
+    return good
+
+
+def groups(code):
+    """(open, close) index pairs of balanced bracket groups; None if unbalanced."""
+    stack = []
+    pairs = []
+    for index, char in enumerate(code):
+        if char in OPEN:
+            stack.append((char, index))
+        elif char in CLOSE:
+            if not stack or OPEN.index(stack[-1][0]) != CLOSE.index(char):
+                return None
+            pairs.append((stack.pop()[1], index))
+    return pairs if not stack else None
+
+
+def top_level(code, symbols):
+    depth = 0
+    for char in code:
+        depth += (char in OPEN) - (char in CLOSE)
+        if depth == 0 and char in symbols:
+            return True
+    return False
+
+
+def split_assignment(code):
+    """Split a statement at its assignment operator: (head, right-hand side) or None."""
+    depth = 0
+    for index, char in enumerate(code):
+        depth += (char in OPEN) - (char in CLOSE)
+        if depth or char != "=":
+            continue
+        before = code[index - 1] if index else ""
+        after = code[index + 1] if index + 1 < len(code) else ""
+        if after == "=" or before in "=!>":
+            continue
+        if not code.endswith(";"):
+            return None
+        return code[: index + 1], code[index + 1: -1].strip()
     return None
 
 
-def run_row(row):
-    test = row["test"]
-    kind, _, name = test.partition("/")
-    if kind not in ("unit", "large", "small") or not name:
-        return "bad test name"
-    known = ROOT / "dv" / "known_failing.txt"
-    if known.exists() and re.search(rf"^\s*{re.escape(test)}(\s|$)", known.read_text(), re.M):
-        return "test already fails"
+def runtime_text(old, new, number):
+    """The old line rewritten so that +mutant=M<number> selects the new text at run time."""
+    select = f"{SELECT} == {number}"
 
-    WORK.mkdir(parents=True, exist_ok=True)
-    copy = Path(tempfile.mkdtemp(prefix=f"{row['id']}.", dir=WORK))
-    try:
-        skipped = {"build", ".git"}
-        if WORK.is_relative_to(ROOT):
-            skipped.add(WORK.relative_to(ROOT).parts[0])
-        shutil.copytree(ROOT, copy, dirs_exist_ok=True,
-                        ignore=lambda folder, names: [n for n in names if Path(folder) == ROOT
-                                                      and n in skipped])
-        problem = apply_row(copy, row)
-        if problem:
-            return problem
-        # the other builds report an empty test list, which is ignored here
-        if kind == "unit":
-            selection = [f"UNIT_TESTS={name}", "TESTS_LARGE=", "TESTS_SMALL="]
-        else:
-            selection = ["UNIT_TESTS=", f"BUILDS={kind}", f"TESTS_{kind.upper()}={name}"]
-        command = ["make", "--no-print-directory", "test", f"TEST_TIMEOUT={TEST_LIMIT}",
-                   f"JOBS={BUILD_JOBS}"] + selection
-        process = subprocess.Popen(command, cwd=copy, stdout=subprocess.PIPE,
-                                   stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    # same target, different right-hand side
+    old_parts = split_assignment(old)
+    new_parts = split_assignment(new)
+    if old_parts and new_parts and old_parts[0] == new_parts[0]:
+        return f"{old_parts[0]} ({select}) ? ({new_parts[1]}) : ({old_parts[1]});"
+
+    # innermost bracketed expression that holds the whole change
+    prefix = 0
+    while prefix < min(len(old), len(new)) and old[prefix] == new[prefix]:
+        prefix += 1
+    suffix = 0
+    while (suffix < min(len(old), len(new)) - prefix
+           and old[len(old) - 1 - suffix] == new[len(new) - 1 - suffix]):
+        suffix += 1
+    shift = len(new) - len(old)
+    old_groups = groups(old) or []
+    for start, end in sorted(old_groups, key=lambda pair: pair[1] - pair[0]):
+        if old[start] != "(" or start >= prefix or end < len(old) - suffix:
+            continue
+        old_inner = old[start + 1: end]
+        new_inner = new[start + 1: end + shift]
+        if new[end + shift: end + shift + 1] != ")" or groups(new_inner) is None:
+            continue
+        if top_level(old_inner, ",;") or top_level(new_inner, ",;"):
+            continue
+        return f"{old[: start + 1]}({select}) ? ({new_inner}) : ({old_inner}){old[end:]}"
+
+    # a whole procedural statement
+    plain = re.compile(r"\b(begin|end|assign|case|endcase|logic)\b")
+    if old.endswith(";") and new.endswith(";") and not plain.search(old + new):
+        return f"if ({select}) begin {new} end else begin {old} end"
+    return None
+
+
+def copy_tree(target):
+    skipped = {"build", ".git"}
+    if WORK.is_relative_to(ROOT):
+        skipped.add(WORK.relative_to(ROOT).parts[0])
+    shutil.rmtree(target, ignore_errors=True)
+    shutil.copytree(ROOT, target,
+                    ignore=lambda folder, names: [name for name in names
+                                                  if Path(folder) == ROOT and name in skipped])
+
+
+def edit_lines(tree, edits):
+    """Replace whole lines, keeping their indentation: edits maps file to {index: text}."""
+    for relative, changes in edits.items():
+        path = tree / relative
+        lines = path.read_text().splitlines(keepends=True)
+        for index, text in changes.items():
+            indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+            lines[index] = indent + text + "\n"
+        path.write_text("".join(lines))
+
+
+def add_package(tree):
+    (tree / "rtl" / "al1_mutant_pkg.sv").write_text(MUTANT_PACKAGE)
+    for relative in ("rtl/al1_large.f", "rtl/al1_small.f", "dv/unit/unit.f"):
+        path = tree / relative
+        path.write_text("rtl/al1_mutant_pkg.sv\n" + path.read_text())
+
+
+def parse_test(test):
+    kind, _, name = test.partition("/")
+    if kind in ("large", "small") and name:
+        return kind, name
+    if kind == "unit" and name:
+        return name, None
+    return None, None
+
+
+def build(tree, kind, directory, jobs):
+    """Build one testbench in tree; returns the binary or None, with the log in directory."""
+    flags = os.environ.get("SIM_FLAGS", "").split()
+    if not flags:
+        fail("SIM_FLAGS is not set; run this script through make mutants")
+    if kind in ("large", "small"):
+        top, files = "tb_top", ["-f", f"dv/sim_{kind}.f"]
+    else:
+        top, files = kind, ["-f", "dv/unit/unit.f"]
+    directory.mkdir(parents=True, exist_ok=True)
+    environment = dict(os.environ)
+    if shutil.which("ccache"):
+        environment["OBJCACHE"] = "ccache"
+        environment["CCACHE_DIR"] = str(WORK / "ccache")
+    command = (["verilator"] + flags + ["-j", str(jobs), "--top-module", top,
+                                       "-Mdir", str(directory), "-o", f"V{top}"] + files)
+    with (directory / "build.log").open("w") as log:
         try:
-            output = process.communicate(timeout=TIME_LIMIT)[0]
+            status = subprocess.run(command, cwd=tree, stdout=log, stderr=subprocess.STDOUT,
+                                    env=environment, timeout=BUILD_LIMIT).returncode
+        except subprocess.TimeoutExpired:
+            status = -1
+    binary = directory / f"V{top}"
+    return binary if status == 0 and binary.exists() else None
+
+
+def error_lines(log):
+    found = set()
+    for match in re.finditer(r"%Error[\w-]*: (rtl/[\w/.]+):(\d+):", log.read_text(errors="replace")):
+        found.add((match[1], int(match[2]) - 1))
+    return found
+
+
+def simulate(binary, test, plusargs, log):
+    """Run one test; returns passed, failed or timeout, judged as the test runner does."""
+    command = [str(binary), f"+verilator+seed+{SEED}", "+verilator+rand+reset+2",
+               f"+seed={SEED}"] + ([f"+test={test}"] if test else []) + plusargs
+    with log.open("w") as output:
+        process = subprocess.Popen(command, cwd=binary.parent, stdout=output,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            status = process.wait(timeout=TEST_LIMIT)
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
-            process.communicate()
+            process.wait()
             return "timeout"
-        keep = WORK / row["id"]
-        shutil.rmtree(keep, ignore_errors=True)
-        for log in (copy / "build" / "test").rglob("*.log"):
-            target = keep / log.relative_to(copy / "build" / "test")
-            target.parent.mkdir(parents=True, exist_ok=True)
-            shutil.copy(log, target)
-        keep.mkdir(parents=True, exist_ok=True)
-        (keep / "make.log").write_text(output)
-        line = next((text for text in output.splitlines()
-                     if re.match(rf"(PASS|FAIL) {re.escape(test)}( |$)", text)), None)
-        if line is None:
-            return "no result"
-        if line.startswith("PASS"):
-            return "survived"
-        if "build failed" in line:
-            return "build error"
-        if "timed out" in line:
-            return "timeout"
-        return "killed"
-    finally:
-        shutil.rmtree(copy, ignore_errors=True)
+    text = log.read_text(errors="replace")
+    if status != 0 or re.search(r"%Error|%Fatal|TEST FAILED", text):
+        return "failed"
+    if not re.search(r"^TEST PASSED", text, re.M):
+        return "failed"
+    return "passed"
 
 
-def run(ids):
-    rows = read_table()
-    if not rows:
-        fail(f"{TABLE} holds no mutants")
-    selected = rows if ids is None else [row for row in rows if row["id"] in ids]
-    missing = set(ids or []) - {row["id"] for row in selected}
-    if missing:
-        fail(f"no rows {', '.join(sorted(missing))}")
-    WORK.mkdir(parents=True, exist_ok=True)
-    outcomes = {}
-    with ThreadPoolExecutor(max_workers=PARALLEL) as pool:
-        results_list = list(pool.map(run_row, selected))
-    with (WORK / "results.tsv").open("w") as results:
-        for row, outcome in zip(selected, results_list):
-            outcomes[row["id"]] = outcome
-            results.write(f"{row['id']}\t{outcome}\t{row['test']}\n")
-            print(f"{row['id']}  {row['file']}:{row['line']}  {row['test']}  {outcome}")
-    tally = {}
-    for outcome in outcomes.values():
-        tally[outcome] = tally.get(outcome, 0) + 1
-    print(", ".join(f"{number} {outcome}" for outcome, number in sorted(tally.items())))
-
-    # a waived survivor is an equivalent mutant with its reason; a known one awaits a new test
-    waived = listed(WAIVED)
-    known = listed(ROOT / "dv" / "known_failing.txt", "mutant/")
-    if len(waived) > MAX_WAIVED:
-        fail(f"{WAIVED} waives {len(waived)} mutants, at most {MAX_WAIVED} are allowed")
-    passed = True
-    for mutant, outcome in outcomes.items():
-        if outcome == "killed":
-            continue
-        if outcome == "survived" and mutant in waived:
-            print(f"{mutant} survived, waived: {waived[mutant]}")
-        elif outcome == "survived" and mutant in known:
-            print(f"{mutant} survived, known issue: {known[mutant]}")
-        else:
-            passed = False
-    return passed
-
-
-def listed(path, prefix=""):
+def listed(path):
     entries = {}
     if path.exists():
         for text in path.read_text().splitlines():
             fields = text.split(None, 1)
-            if fields and fields[0].startswith(prefix + "M"):
-                entries[fields[0][len(prefix):]] = fields[1] if len(fields) > 1 else ""
+            if fields and re.fullmatch(r"M\d+", fields[0]):
+                entries[fields[0]] = fields[1] if len(fields) > 1 else ""
     return entries
 
 
+def prove(row, index):
+    """Run the row's equivalence proof: dv/eqy/<id>.eqy, gold in gold/, mutant in gate/."""
+    script = PROOFS / f"{row['id']}.eqy"
+    place = WORK / "eqy" / row["id"]
+    shutil.rmtree(place, ignore_errors=True)
+    place.mkdir(parents=True)
+    for side in ("gold", "gate"):
+        shutil.copytree(ROOT / "rtl", place / side / "rtl")
+    edit_lines(place / "gate", {row["file"]: {index: row["new"]}})
+    try:
+        status = subprocess.run(["eqy", "-f", "-d", "run", str(script)], cwd=place,
+                                stdout=(place / "eqy.log").open("w"), stderr=subprocess.STDOUT,
+                                timeout=PROOF_LIMIT).returncode
+    except subprocess.TimeoutExpired:
+        return "proof timed out"
+    if status == 0 and (place / "run" / "PASS").exists():
+        return "proved equivalent"
+    return "proof failed"
+
+
+def run(ids):
+    started = time.monotonic()
+    rows = read_table()
+    if not rows:
+        fail(f"{TABLE} holds no mutants")
+    if ids:
+        missing = set(ids) - {row["id"] for row in rows}
+        if missing:
+            fail(f"no rows {', '.join(sorted(missing))}")
+        rows = [row for row in rows if row["id"] in ids]
+    located = locate_all(rows)
+    known = KNOWN.read_text() if KNOWN.exists() else ""
+    shutil.rmtree(WORK / "runs", ignore_errors=True)
+    (WORK / "runs").mkdir(parents=True)
+
+    # rows that cannot run
+    outcome = {}
+    kinds = {}
+    for row in rows:
+        kind, test = parse_test(row["test"])
+        if located[row["id"]] is None:
+            outcome[row["id"]] = "line gone"
+        elif kind is None:
+            outcome[row["id"]] = "bad test name"
+        elif re.search(rf"^\s*{re.escape(row['test'])}(\s|$)", known, re.M):
+            outcome[row["id"]] = "test already fails"
+        else:
+            kinds.setdefault(kind, []).append(row)
+
+    # one copy per testbench with every fault selected at run time
+    fallback = []
+    runtime = {}
+    for kind, members in kinds.items():
+        runtime[kind] = []
+        for row in members:
+            number = int(row["id"][1:])
+            text = runtime_text(code_of(row["old"]), code_of(row["new"]), number)
+            if text is None:
+                fallback.append(row)
+            else:
+                runtime[kind].append((row, text))
+
+    def build_runtime(kind):
+        tree = WORK / "src" / kind
+        for attempt in range(3):
+            copy_tree(tree)
+            add_package(tree)
+            edits = {}
+            for row, text in runtime[kind]:
+                edits.setdefault(row["file"], {})[located[row["id"]]] = text
+            edit_lines(tree, edits)
+            directory = WORK / "obj" / kind
+            binary = build(tree, kind, directory, build_jobs)
+            if binary:
+                return binary
+            broken = error_lines(directory / "build.log")
+            moved = [(row, text) for row, text in runtime[kind]
+                     if (row["file"], located[row["id"]]) in broken]
+            if not moved:
+                return None
+            for item in moved:
+                runtime[kind].remove(item)
+                fallback.append(item[0])
+        return None
+
+    build_jobs = max(1, JOBS // 2)
+    print(f"building {len(kinds)} testbenches with every fault selectable at run time")
+    with ThreadPoolExecutor(max_workers=2) as pool:
+        binaries = dict(zip(kinds, pool.map(build_runtime, list(kinds))))
+
+    # rows that could not be rewritten get a copy of their own
+    def build_fallback(row):
+        tree = WORK / "src" / row["id"]
+        copy_tree(tree)
+        edit_lines(tree, {row["file"]: {located[row["id"]]: row["new"]}})
+        kind, _ = parse_test(row["test"])
+        return build(tree, kind, WORK / "obj" / row["id"], build_jobs)
+
+    own = {}
+    if fallback:
+        print(f"building {len(fallback)} mutants with a copy of their own: "
+              + ", ".join(row["id"] for row in fallback))
+        with ThreadPoolExecutor(max_workers=2) as pool:
+            own = dict(zip((row["id"] for row in fallback), pool.map(build_fallback, fallback)))
+    built = time.monotonic()
+
+    # every test once without a fault, then every row with its fault
+    jobs = []
+    for kind, members in kinds.items():
+        if binaries[kind] is None:
+            for row in members:
+                outcome.setdefault(row["id"], "build error")
+            continue
+        for test in sorted({parse_test(row["test"])[1] or "" for row in members}):
+            jobs.append((f"{kind}/{test or kind}", binaries[kind], test or None, []))
+        for row, _ in runtime[kind]:
+            jobs.append((row["id"], binaries[kind], parse_test(row["test"])[1],
+                         [f"+mutant={row['id']}"]))
+    for row in fallback:
+        if own.get(row["id"]) is None:
+            outcome[row["id"]] = "build error"
+        else:
+            jobs.append((row["id"], own[row["id"]], parse_test(row["test"])[1], []))
+
+    def run_job(job):
+        label, binary, test, plusargs = job
+        return simulate(binary, test, plusargs, WORK / "runs" / f"{label.replace('/', '.')}.log")
+
+    with ThreadPoolExecutor(max_workers=JOBS) as pool:
+        results = dict(zip((job[0] for job in jobs), pool.map(run_job, jobs)))
+    finished = time.monotonic()
+
+    baseline_good = True
+    for label, result in results.items():
+        if not re.fullmatch(r"M\d+", label):
+            print(f"{'PASS' if result == 'passed' else 'FAIL'} {label} without a fault ({result})")
+            baseline_good = baseline_good and result == "passed"
+    for row in rows:
+        result = results.get(row["id"])
+        if result is not None:
+            outcome[row["id"]] = {"failed": "killed", "passed": "survived"}.get(result, result)
+
+    # survivors: an equivalence proof, or one of at most two waivers
+    waived = listed(WAIVED)
+    if len(waived) > MAX_WAIVED:
+        fail(f"{WAIVED} waives {len(waived)} mutants, at most {MAX_WAIVED} are allowed")
+    final = {}
+    for row in rows:
+        result = outcome[row["id"]]
+        if result == "survived" and (PROOFS / f"{row['id']}.eqy").exists():
+            result = prove(row, located[row["id"]])
+        elif result == "survived" and row["id"] in waived:
+            result = "waived"
+        final[row["id"]] = result
+
+    tally = {}
+    with (WORK / "results.tsv").open("w") as table:
+        for row in rows:
+            result = final[row["id"]]
+            tally[result] = tally.get(result, 0) + 1
+            line = "?" if located[row["id"]] is None else located[row["id"]] + 1
+            table.write(f"{row['id']}\t{result}\t{row['test']}\n")
+            note = f"  ({waived[row['id']]})" if result == "waived" else ""
+            print(f"{row['id']}  {row['file']}:{line}  {row['test']}  {result}{note}")
+    print(", ".join(f"{count} {result}" for result, count in sorted(tally.items())))
+    print(f"builds {built - started:.0f} s, runs {finished - built:.0f} s, "
+          f"total {time.monotonic() - started:.0f} s")
+    accepted = {"killed", "waived", "proved equivalent"}
+    return baseline_good and all(result in accepted for result in final.values())
+
+
 USAGE = """usage:
-  mutants.py draw N       append N rows to dv/mutants.tsv, half of them in control logic
-  mutants.py run ID...    apply each row to a copy of the repository and run its test
-  mutants.py run-all      run every row, fails unless every row is killed"""
+  mutants.py draw N        append N rows to dv/mutants.tsv, keeping half of the table in control logic
+  mutants.py check         report rows whose old text has moved or is gone
+  mutants.py renumber      write the current line of every row into dv/mutants.tsv
+  mutants.py run [ID...]   run every row (or the given ones) against its test"""
 
 
 def main():
-    if len(sys.argv) == 3 and sys.argv[1] == "draw" and sys.argv[2].isdigit():
-        draw(int(sys.argv[2]))
-    elif len(sys.argv) >= 3 and sys.argv[1] == "run":
-        sys.exit(0 if run(sys.argv[2:]) else 1)
-    elif len(sys.argv) == 2 and sys.argv[1] == "run-all":
-        sys.exit(0 if run(None) else 1)
+    arguments = sys.argv[1:]
+    if len(arguments) == 2 and arguments[0] == "draw" and arguments[1].isdigit():
+        draw(int(arguments[1]))
+    elif arguments == ["check"]:
+        sys.exit(0 if check(False) else 1)
+    elif arguments == ["renumber"]:
+        sys.exit(0 if check(True) else 1)
+    elif arguments and arguments[0] == "run":
+        sys.exit(0 if run(arguments[1:]) else 1)
     else:
         fail(USAGE)
 
