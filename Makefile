@@ -30,7 +30,7 @@ SIM_FLAGS := --binary --timing --assert --timescale 1ns/1ps --x-assign unique \
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
 
-.PHONY: all lint test elab formal model synth mutants clean check-macro-libs $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: all lint test elab formal model synth mutants equiv clean check-macro-libs $(LINT_TARGETS) $(ELAB_TARGETS)
 
 all: lint test elab
 
@@ -52,15 +52,18 @@ sweep:
 	@OUT=$(BUILD_DIR)/sweep JOBS=$(JOBS) SEED=$(SEED) TEST_TIMEOUT=$(TEST_TIMEOUT) SIM_FLAGS='$(SIM_FLAGS)' \
 	  BUILDS= SWEEP_BUILDS='$(SWEEP_ALL)' bash scripts/run_tests.sh
 
-# The macros are blackboxes read from the PDK's liberty files. check on the flattened design
-# reports combinational loops, undriven and multiply driven nets. A loop search on the bit-level
-# netlist is not run: on the design with the combining buffer it needs more than 20 GB.
+# The macros are blackboxes read from the PDK's liberty files. Each build is elaborated with its
+# hierarchy kept, so the wide line arrays are never flattened, and check runs on every module.
+# It fails on a latch, a combinational loop inside a module and a multiply driven net, two
+# instance outputs on one net included. make lint covers the rest with Verilator on the whole
+# hierarchy: a loop through the ports of several modules fails there as UNOPTFLAT and an undriven
+# signal as UNDRIVEN, because read_slang ties a variable that nothing drives to x before check
+# can see it.
 elab_script = read_liberty -lib $(MACRO_LIBS); \
-  read_slang -f rtl/al1_$(1).f --top al1_top; \
+  read_slang --keep-hierarchy -f rtl/al1_$(1).f --top al1_top; \
   hierarchy -check -top al1_top; \
   proc; \
   select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr; \
-  flatten; \
   check -assert -nolatches
 
 elab: $(ELAB_TARGETS)
@@ -101,6 +104,10 @@ synth:
 mutants:
 	@MUTANT_DIR=$(abspath $(BUILD_DIR)/mutants) JOBS=$(JOBS) SEED=$(SEED) TEST_TIMEOUT=$(TEST_TIMEOUT) \
 	  SIM_FLAGS='$(SIM_FLAGS)' python3 scripts/mutants.py run
+
+# eqy proofs of the mutants in dv/eqy that no test can kill
+equiv:
+	@MUTANT_DIR=$(abspath $(BUILD_DIR)/mutants) python3 scripts/mutants.py prove
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -29,6 +29,7 @@ BUILD_LIMIT = int(os.environ.get("BUILD_TIMEOUT", "3600"))
 PROOF_LIMIT = int(os.environ.get("PROOF_TIMEOUT", "900"))
 SEED = os.environ.get("SEED", "1")
 SELECT = "al1_mutant_pkg::active"
+PARALLEL_BUILDS = max(1, int(os.environ.get("MUTANT_BUILDS", "2")))
 
 UNITS = {
     "al1_tag_pipe": "tag_pipe",
@@ -457,7 +458,7 @@ def prove(row, index):
         shutil.copytree(ROOT / "rtl", place / side / "rtl")
     edit_lines(place / "gate", {row["file"]: {index: row["new"]}})
     try:
-        status = subprocess.run(["eqy", "-f", "-d", "run", str(script)], cwd=place,
+        status = subprocess.run(["eqy", "-f", "-j", str(JOBS), "-d", "run", str(script)], cwd=place,
                                 stdout=(place / "eqy.log").open("w"), stderr=subprocess.STDOUT,
                                 timeout=PROOF_LIMIT).returncode
     except subprocess.TimeoutExpired:
@@ -525,6 +526,9 @@ def run(ids):
             broken = error_lines(directory / "build.log")
             moved = [(row, text) for row, text in runtime[kind]
                      if (row["file"], located[row["id"]]) in broken]
+            # a compiler killed for memory is built once more, mostly from ccache
+            if not moved and attempt == 0 and "Killed signal" in (directory / "build.log").read_text():
+                continue
             if not moved:
                 return None
             for item in moved:
@@ -532,9 +536,9 @@ def run(ids):
                 fallback.append(item[0])
         return None
 
-    build_jobs = max(1, JOBS // 2)
+    build_jobs = max(1, JOBS // PARALLEL_BUILDS)
     print(f"building {len(kinds)} testbenches with every fault selectable at run time")
-    with ThreadPoolExecutor(max_workers=2) as pool:
+    with ThreadPoolExecutor(max_workers=PARALLEL_BUILDS) as pool:
         binaries = dict(zip(kinds, pool.map(build_runtime, list(kinds))))
 
     # rows that could not be rewritten get a copy of their own
@@ -549,7 +553,7 @@ def run(ids):
     if fallback:
         print(f"building {len(fallback)} mutants with a copy of their own: "
               + ", ".join(row["id"] for row in fallback))
-        with ThreadPoolExecutor(max_workers=2) as pool:
+        with ThreadPoolExecutor(max_workers=PARALLEL_BUILDS) as pool:
             own = dict(zip((row["id"] for row in fallback), pool.map(build_fallback, fallback)))
     built = time.monotonic()
 
@@ -560,8 +564,8 @@ def run(ids):
             for row in members:
                 outcome.setdefault(row["id"], "build error")
             continue
-        for test in sorted({parse_test(row["test"])[1] or "" for row in members}):
-            jobs.append((f"{kind}/{test or kind}", binaries[kind], test or None, []))
+        for test in sorted({row["test"] for row in members}):
+            jobs.append((test, binaries[kind], parse_test(test)[1], []))
         for row, _ in runtime[kind]:
             jobs.append((row["id"], binaries[kind], parse_test(row["test"])[1],
                          [f"+mutant={row['id']}"]))
@@ -618,11 +622,30 @@ def run(ids):
     return baseline_good and all(result in accepted for result in final.values())
 
 
+def prove_all():
+    rows = {row["id"]: row for row in read_table()}
+    located = locate_all(list(rows.values()))
+    scripts = sorted(PROOFS.glob("M*.eqy"))
+    if not scripts:
+        fail(f"no proofs in {PROOFS}")
+    good = True
+    for script in scripts:
+        row = rows.get(script.stem)
+        if row is None or located[row["id"]] is None:
+            result = "no such row in the table"
+        else:
+            result = prove(row, located[row["id"]])
+        print(f"{script.stem}  {result}")
+        good = good and result == "proved equivalent"
+    return good
+
+
 USAGE = """usage:
   mutants.py draw N        append N rows to dv/mutants.tsv, keeping half of the table in control logic
   mutants.py check         report rows whose old text has moved or is gone
   mutants.py renumber      write the current line of every row into dv/mutants.tsv
-  mutants.py run [ID...]   run every row (or the given ones) against its test"""
+  mutants.py run [ID...]   run every row (or the given ones) against its test
+  mutants.py prove         run the equivalence proof of every row in dv/eqy"""
 
 
 def main():
@@ -633,6 +656,8 @@ def main():
         sys.exit(0 if check(False) else 1)
     elif arguments == ["renumber"]:
         sys.exit(0 if check(True) else 1)
+    elif arguments == ["prove"]:
+        sys.exit(0 if prove_all() else 1)
     elif arguments and arguments[0] == "run":
         sys.exit(0 if run(arguments[1:]) else 1)
     else:
