@@ -458,7 +458,7 @@ def prove(row, index):
         shutil.copytree(ROOT / "rtl", place / side / "rtl")
     edit_lines(place / "gate", {row["file"]: {index: row["new"]}})
     try:
-        status = subprocess.run(["eqy", "-f", "-j", str(JOBS), "-d", "run", str(script)], cwd=place,
+        status = subprocess.run(["eqy", "-f", "-j", str(max(1, JOBS // 4)), "-d", "run", str(script)], cwd=place,
                                 stdout=(place / "eqy.log").open("w"), stderr=subprocess.STDOUT,
                                 timeout=PROOF_LIMIT).returncode
     except subprocess.TimeoutExpired:
@@ -536,6 +536,11 @@ def run(ids):
                 fallback.append(item[0])
         return None
 
+    # proofs run beside the builds and count only for a row that survives
+    provers = ThreadPoolExecutor(max_workers=2)
+    proofs = {row["id"]: provers.submit(prove, row, located[row["id"]]) for row in rows
+              if located[row["id"]] is not None and (PROOFS / f"{row['id']}.eqy").exists()}
+
     build_jobs = max(1, JOBS // PARALLEL_BUILDS)
     print(f"building {len(kinds)} testbenches with every fault selectable at run time")
     with ThreadPoolExecutor(max_workers=PARALLEL_BUILDS) as pool:
@@ -598,10 +603,11 @@ def run(ids):
     if len(waived) > MAX_WAIVED:
         fail(f"{WAIVED} waives {len(waived)} mutants, at most {MAX_WAIVED} are allowed")
     final = {}
+    provers.shutdown(wait=True)
     for row in rows:
         result = outcome[row["id"]]
-        if result == "survived" and (PROOFS / f"{row['id']}.eqy").exists():
-            result = prove(row, located[row["id"]])
+        if result == "survived" and row["id"] in proofs:
+            result = proofs[row["id"]].result()
         elif result == "survived" and row["id"] in waived:
             result = "waived"
         final[row["id"]] = result

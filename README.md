@@ -79,22 +79,27 @@ tests.
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, and GNU make. `FLOW_HOME` must
 point to the OpenROAD flow scripts with the ASAP7 platform, because elaboration and synthesis read
-the liberty files of the RAM macros from there. `make model` also needs rumur and a C compiler.
-CI runs `.ci/run`, which calls
+the liberty files of the RAM macros from there. `make formal` needs SymbiYosys, `make mutants`
+needs eqy, Python 3 and ccache, and `make model` needs rumur and a C compiler. CI runs `.ci/run`,
+which installs the Debian packages that are missing and then runs
 
 ```
-make lint test elab
+make lint test elab coverage formal mutants
 ```
+
+one target at a time, printing the time each one took. Its last line is the count of
+`make test`.
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each build |
 | `make test` | unit testbenches, then every top-level test on both builds, with assertions on |
-| `make elab` | Yosys reads each build and checks for latches, combinational loops, undriven and multiply driven nets |
+| `make elab` | Yosys reads each build with its hierarchy and checks every module for latches, combinational loops and multiply driven nets (loops across modules and undriven nets fail `make lint`) |
 | `make sweep` | the top-level random tests at every swept parameter value |
 | `make model` | runs the Murphi models of the protocol and of the main pipeline under rumur (outside CI) |
 | `make synth` | ASAP7 synthesis of the large build and slow-corner timing before placement (outside CI) |
-| `make mutants` | applies each fault of `dv/mutants.tsv` to a copy and runs its test (outside CI) |
+| `make mutants` | runs every fault of `dv/mutants.tsv` against its test in a copy of the design |
+| `make equiv` | runs the eqy proof of every mutant in `dv/eqy` (outside CI, where `make mutants` runs the proofs of its survivors) |
 
 `make test` takes `SEED=` (default 1), `TEST_TIMEOUT=` in seconds per test, and `JOBS=` for the
 Verilator build. Results go to `build/`. A test listed in `dv/known_failing.txt` still runs and
@@ -138,6 +143,26 @@ in the table.
 `make model` checks six model configurations. Each finishes within 300 s of processor time, and
 the whole target took about 8 minutes on one thread per run.
 
+## Mutation testing
+
+`dv/mutants.tsv` holds one-line faults planted on purpose. Each was drawn with `shuf` from the lines
+of the units, half of them in control logic, and its fault was picked from a fixed list of
+operators. `make mutants` copies the repository to `build/mutants` and rewrites the line of every
+row there so that `+mutant=<id>` selects its fault at run time, so each testbench is built once. A
+row whose line cannot be rewritten that way gets a copy of its own. Every test first runs without a
+fault and must pass, and then each row runs its own test with its fault. A row is killed when its
+test fails, by a check, an assertion or the cycle watchdog. A build error, a wall-clock time-out, a
+row whose text is no longer found near its line, or a survivor that has neither a passing eqy
+proof in `dv/eqy` nor one of the two waivers in `dv/mutants_waived.txt` fails the target.
+
+| Outcome | Rows |
+| --- | --- |
+| killed | 26 |
+| survived, proved equivalent with eqy | M005 (reset value of the assembly error flag, response buffer at 4 MSHRs, 4 write tags and 2 response lines), M026 (sweeper debt compare, epoch manager at the small build's sizes) |
+| survived, waived | M017, M028 |
+
+Every row ran at seed 1.
+
 ## Known issues
 
 - `overcredit` (both builds) fails. No legal L2 can send a response beat beyond the credits the
@@ -148,10 +173,9 @@ the whole target took about 8 minutes on one thread per run.
   choice. That path has since been pipelined, but `make synth` has not been run to completion on
   the current design, which also adds the atomic unit. Cell count of that run was about 379,000.
 - `make pnr`, coverage and formal targets do not exist yet.
-- The mutant table `dv/mutants.tsv` is drawn, but `make mutants` is not part of CI. A run on the
-  design before the atomic unit was merged left M017 (a reset value in the return path) and M026
-  (a sweeper debt compare) surviving, beyond the two waived equivalent mutants in
-  `dv/mutants_waived.txt`, and several rows did not build because that machine ran out of memory.
+- Mutant M028 lets a stale release in stage C act while no operation is valid. Every reset in the
+  testbench holds for four clock edges, which flushes the stale operation, so no test can see it.
+  A reset that spans a single clock edge right after a release would.
 - A data beat that does not continue the response being assembled is dropped, and that response
   then never completes. Only an L2 that breaks the link protocol can cause it.
 - The invalidate queue after write errors holds one entry per write tag. A storm of error
