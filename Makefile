@@ -66,7 +66,9 @@ elab_script = read_liberty -lib $(MACRO_LIBS); \
   select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr; \
   check -assert -nolatches
 
-elab: $(ELAB_TARGETS)
+# both builds side by side
+elab:
+	@$(MAKE) --no-print-directory -j2 $(ELAB_TARGETS)
 
 $(ELAB_TARGETS): elab-%: check-macro-libs
 	@mkdir -p $(BUILD_DIR)/elab

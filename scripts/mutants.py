@@ -270,7 +270,6 @@ def check(renumber):
 
 
 def groups(code):
-    """(open, close) index pairs of balanced bracket groups; None if unbalanced."""
     stack = []
     pairs = []
     for index, char in enumerate(code):
@@ -293,7 +292,6 @@ def top_level(code, symbols):
 
 
 def split_assignment(code):
-    """Split a statement at its assignment operator: (head, right-hand side) or None."""
     depth = 0
     for index, char in enumerate(code):
         depth += (char in OPEN) - (char in CLOSE)
@@ -358,7 +356,6 @@ def copy_tree(target):
 
 
 def edit_lines(tree, edits):
-    """Replace whole lines, keeping their indentation: edits maps file to {index: text}."""
     for relative, changes in edits.items():
         path = tree / relative
         lines = path.read_text().splitlines(keepends=True)
@@ -385,7 +382,6 @@ def parse_test(test):
 
 
 def build(tree, kind, directory, jobs):
-    """Build one testbench in tree; returns the binary or None, with the log in directory."""
     flags = os.environ.get("SIM_FLAGS", "").split()
     if not flags:
         fail("SIM_FLAGS is not set; run this script through make mutants")
@@ -418,7 +414,6 @@ def error_lines(log):
 
 
 def simulate(binary, test, plusargs, log):
-    """Run one test; returns passed, failed or timeout, judged as the test runner does."""
     command = [str(binary), f"+verilator+seed+{SEED}", "+verilator+rand+reset+2",
                f"+seed={SEED}"] + ([f"+test={test}"] if test else []) + plusargs
     with log.open("w") as output:
