@@ -58,11 +58,12 @@ sweep:
 # instance outputs on one net included. make lint covers the rest with Verilator on the whole
 # hierarchy: a loop through the ports of several modules fails there as UNOPTFLAT and an undriven
 # signal as UNDRIVEN, because read_slang ties a variable that nothing drives to x before check
-# can see it.
+# can see it. Processes are lowered once, without the constant folding of proc, which on these
+# designs took longer than the rest of the front end.
 elab_script = read_liberty -lib $(MACRO_LIBS); \
-  read_slang --keep-hierarchy -f rtl/al1_$(1).f --top al1_top; \
+  read_slang --no-proc --keep-hierarchy -f rtl/al1_$(1).f --top al1_top; \
   hierarchy -check -top al1_top; \
-  proc; \
+  proc -noopt; \
   select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr; \
   check -assert -nolatches
 
