@@ -183,8 +183,10 @@ Every row ran at seed 1.
   assertion reports.
 - The atomic tests inject no link errors, and a returning atomic that gets a data error is not
   tested. There is no reset test with atomics in flight.
-- CI takes longer than the ten minutes aimed at. On 8 cores `make lint test` took about 11
-  minutes, most of it compiling the four testbench builds, and `make elab` spends about a quarter
-  of an hour in Yosys's check of the flattened large build. The bit-level loop search that elab
-  ran before the atomic unit was merged needs more than 20 GB on the current design and was
-  dropped; loops are found by Yosys's check and by Verilator's lint.
+- CI will take longer than the half hour aimed at. The last full run of `make lint test elab`
+  took 1,656 s on 8 cores, before coverage, formal and mutants joined it. About 11 minutes of it
+  were lint and test, most of that compiling the four testbench builds, and the rest was elab. On the large
+  build Yosys spends its time in lowering processes and in check, and keeping the hierarchy does
+  not make check cheaper than on the flattened design. Lowering the processes once and without
+  constant folding cut the processor time before check from about 12 to about 9 minutes on a
+  loaded machine. Check itself still took more than 17 minutes of processor time there.
