@@ -52,19 +52,16 @@ sweep:
 	@OUT=$(BUILD_DIR)/sweep JOBS=$(JOBS) SEED=$(SEED) TEST_TIMEOUT=$(TEST_TIMEOUT) SIM_FLAGS='$(SIM_FLAGS)' \
 	  BUILDS= SWEEP_BUILDS='$(SWEEP_ALL)' bash scripts/run_tests.sh
 
-# The macros are blackboxes read from the PDK's liberty files. Each build is elaborated with its
-# hierarchy kept, so the wide line arrays are never flattened, and check runs on every module.
-# It fails on a latch, a combinational loop inside a module and a multiply driven net, two
-# instance outputs on one net included. make lint covers the rest with Verilator on the whole
-# hierarchy: a loop through the ports of several modules fails there as UNOPTFLAT and an undriven
-# signal as UNDRIVEN, because read_slang ties a variable that nothing drives to x before check
-# can see it. Processes are lowered once, without the constant folding of proc, which on these
-# designs took longer than the rest of the front end.
+# The macros are blackboxes read from the PDK's liberty files. check on the flattened design
+# reports combinational loops and multiply driven nets. An undriven signal and a loop are also
+# errors of make lint, where Verilator reports them as UNDRIVEN and UNOPTFLAT on the whole
+# hierarchy, because read_slang ties a variable that nothing drives to x before check can see it.
 elab_script = read_liberty -lib $(MACRO_LIBS); \
-  read_slang --no-proc --keep-hierarchy -f rtl/al1_$(1).f --top al1_top; \
+  read_slang -f rtl/al1_$(1).f --top al1_top; \
   hierarchy -check -top al1_top; \
-  proc -noopt; \
+  proc; \
   select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr; \
+  flatten; \
   check -assert -nolatches
 
 # both builds side by side

@@ -94,7 +94,7 @@ one target at a time, printing the time each one took. Its last line is the coun
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each build |
 | `make test` | unit testbenches, then every top-level test on both builds, with assertions on |
-| `make elab` | Yosys reads each build with its hierarchy and checks every module for latches, combinational loops and multiply driven nets (loops across modules and undriven nets fail `make lint`) |
+| `make elab` | Yosys reads both builds side by side and checks each for latches, combinational loops and multiply driven nets (undriven nets fail `make lint`) |
 | `make sweep` | the top-level random tests at every swept parameter value |
 | `make model` | runs the Murphi models of the protocol and of the main pipeline under rumur (outside CI) |
 | `make synth` | ASAP7 synthesis of the large build and slow-corner timing before placement (outside CI) |
@@ -185,8 +185,9 @@ Every row ran at seed 1.
   tested. There is no reset test with atomics in flight.
 - CI will take longer than the half hour aimed at. The last full run of `make lint test elab`
   took 1,656 s on 8 cores, before coverage, formal and mutants joined it. About 11 minutes of it
-  were lint and test, most of that compiling the four testbench builds, and the rest was elab. On the large
-  build Yosys spends its time in lowering processes and in check, and keeping the hierarchy does
-  not make check cheaper than on the flattened design. Lowering the processes once and without
-  constant folding cut the processor time before check from about 12 to about 9 minutes on a
-  loaded machine. Check itself still took more than 17 minutes of processor time there.
+  were lint and test, most of that compiling the four testbench builds, and the rest was elab.
+  On the large build Yosys spends its time in lowering processes and in check. Keeping the
+  hierarchy and lowering the processes once without constant folding cut the processor time
+  before check from about 12 to about 9 minutes on a loaded machine, but check took as long per
+  module as on the flattened design, and that flow has not been run to completion, so elab still
+  checks the flattened design.
