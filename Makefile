@@ -30,7 +30,7 @@ SIM_FLAGS := --binary --timing --assert --timescale 1ns/1ps --x-assign unique \
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
 
-.PHONY: all lint test elab formal model synth pnr gates gates-reset mutants clean check-macro-libs check-flow $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: all lint test elab formal model synth pnr gates gates-reset mutants equiv clean check-macro-libs check-flow $(LINT_TARGETS) $(ELAB_TARGETS)
 
 all: lint test elab
 
@@ -53,8 +53,9 @@ sweep:
 	  BUILDS= SWEEP_BUILDS='$(SWEEP_ALL)' bash scripts/run_tests.sh
 
 # The macros are blackboxes read from the PDK's liberty files. check on the flattened design
-# reports combinational loops, undriven and multiply driven nets. A loop search on the bit-level
-# netlist is not run: on the design with the combining buffer it needs more than 20 GB.
+# reports combinational loops and multiply driven nets. An undriven signal and a loop are also
+# errors of make lint, where Verilator reports them as UNDRIVEN and UNOPTFLAT on the whole
+# hierarchy, because read_slang ties a variable that nothing drives to x before check can see it.
 elab_script = read_liberty -lib $(MACRO_LIBS); \
   read_slang -f rtl/al1_$(1).f --top al1_top; \
   hierarchy -check -top al1_top; \
@@ -63,7 +64,9 @@ elab_script = read_liberty -lib $(MACRO_LIBS); \
   flatten; \
   check -assert -nolatches
 
-elab: $(ELAB_TARGETS)
+# both builds side by side
+elab:
+	@$(MAKE) --no-print-directory -j2 $(ELAB_TARGETS)
 
 $(ELAB_TARGETS): elab-%: check-macro-libs
 	@mkdir -p $(BUILD_DIR)/elab
@@ -156,9 +159,15 @@ gates: gates-reset
 check-flow:
 	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set, so the ORFS flow cannot run" >&2; exit 1; }
 
-# every row of dv/mutants.tsv, each applied to its own copy of the repository
+# Every row of dv/mutants.tsv runs against its test in a copy of the repository under build/.
+# One testbench per kind is built with all of its faults, each one selected by +mutant=<id>.
 mutants:
-	MUTANT_DIR=$(abspath $(BUILD_DIR)/mutants) TEST_TIMEOUT=$(TEST_TIMEOUT) python3 scripts/mutants.py run-all
+	@MUTANT_DIR=$(abspath $(BUILD_DIR)/mutants) JOBS=$(JOBS) SEED=$(SEED) TEST_TIMEOUT=$(TEST_TIMEOUT) \
+	  SIM_FLAGS='$(SIM_FLAGS)' python3 scripts/mutants.py run
+
+# eqy proofs of the mutants in dv/eqy that no test can kill
+equiv:
+	@MUTANT_DIR=$(abspath $(BUILD_DIR)/mutants) python3 scripts/mutants.py prove
 
 clean:
 	rm -rf $(BUILD_DIR)
