@@ -232,10 +232,6 @@ module link_pool_harness
           && !(req_now && req_is_write && req_index == LinkIdxW'(t))) begin
         any_free_tag = 1'b1;
       end
-      if (ack_valid && ack_tag == write_tag(LinkIdxW'(t)) && !write_atomic_q[t]
-          && !(ack_error && write_payload_q[t])) begin
-        any_free_tag = 1'b1;
-      end
     end
   end
 
