@@ -30,14 +30,14 @@ module al1_mshr
     input epoch_t   c_wave_epoch_i,
     input logic     advance_i,
 
-    output logic                       c_merge_o,
-    output ret_idx_t                   c_merge_slot_o,
-    output logic                       c_miss_tagged_o,
-    output logic                       c_fill_open_o,
-    output epoch_t                     c_fill_epoch_o,
-    output ret_idx_t                   c_fill_slot_o,
-    output logic                       c_push_valid_o,
-    output outq_entry_t                c_push_o,
+    output logic        c_merge_o,
+    output ret_idx_t    c_merge_slot_o,
+    output logic        c_miss_tagged_o,
+    output logic        c_fill_open_o,
+    output epoch_t      c_fill_epoch_o,
+    output ret_idx_t    c_fill_slot_o,
+    output logic        c_push_valid_o,
+    output outq_entry_t c_push_o,
 
     output perf_event_t perf_o
 );
@@ -258,6 +258,31 @@ module al1_mshr
   `AL1_ASSERT(FreeCountMatches, 32'(free_count_q) == Mshrs - $countones(valid_q))
   `AL1_ASSERT(MatchIsOpen, match |-> open_q[match_index] || (c_same_line_q && rec_alloc_q))
   `AL1_ASSERT(FillIndexInRange, c_fill |-> int'(c_op_i.link_index) < int'(Mshrs))
+
+`ifndef SYNTHESIS
+  // A second open entry for a line can only come from an allocation, so checking the line of
+  // the previous op at C is enough to catch it in the cycle it appears.
+  logic       [Mshrs-1:0] open_last_line;
+  logic                   last_write_q;
+  line_addr_t             last_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) last_write_q <= 1'b0;
+    else last_write_q <= c_write;
+  end
+
+  always_ff @(posedge clk_i) last_line_q <= c_op_i.line;
+
+  always_comb begin
+    for (int unsigned k = 0; k < Mshrs; k++) begin
+      open_last_line[k] = open_q[k] && line_q[k] == last_line_q;
+    end
+  end
+
+  `AL1_ASSERT(OneOpenEntryPerLine, $onehot0(open_last_line))
+  `AL1_ASSERT(WriteClosesLine, last_write_q |-> open_last_line == '0)
+  `AL1_ASSERT(ReservationsFit, reserved_q <= free_count_q)
+`endif
 
   // an open entry is always younger than the retire threshold
   for (genvar k = 0; k < Mshrs; k++) begin : g_window

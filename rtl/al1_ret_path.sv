@@ -638,6 +638,65 @@ module al1_ret_path
   `AL1_ASSERT(TailIsLast, app_valid_q && list_busy_q[app_list] |-> !entry_has_next_q[app_tail])
   `AL1_ASSERT(TailWave, app_links |-> list_of(entry_wave_q[app_tail]) == app_list)
 
+`ifndef SYNTHESIS
+  // take order of each list, checked again at the pop
+  typedef logic [EntryW:0] order_t;
+
+  order_t order_taken_q[Lists];
+  order_t order_left_q[Lists];
+  order_t entry_order_q[RetEntries];
+  list_t take_list;
+
+  assign take_list = list_of(a_wave_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned l = 0; l < Lists; l++) begin
+        order_taken_q[l] <= '0;
+        order_left_q[l]  <= '0;
+      end
+    end else begin
+      if (a_take_i) order_taken_q[take_list] <= order_taken_q[take_list] + 1'b1;
+      if (fire) order_left_q[i_list_q] <= order_left_q[i_list_q] + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (a_take_i) entry_order_q[entry_cand_q] <= order_taken_q[take_list];
+  end
+
+  // waiters on each slot, counted over the live entries
+  logic [RetEntries-1:0] entry_pending;
+  logic [RetSlots-1:0] slot_pending;
+  logic [RetSlots-1:0] slot_refs_wrong;
+  logic [RetSlots-1:0] slot_free_wrong;
+  refs_t slot_waiters[RetSlots];
+
+  always_comb begin
+    entry_pending = '0;
+    slot_pending  = '0;
+    if (app_valid_q) begin
+      entry_pending[app_entry_q] = 1'b1;
+      slot_pending[app_slot_q]   = 1'b1;
+    end
+    for (int unsigned s = 0; s < RetSlots; s++) begin
+      slot_waiters[s] = '0;
+    end
+    for (int unsigned e = 0; e < RetEntries; e++) begin
+      if (entry_live_q[e]) slot_waiters[entry_slot_q[e]] = slot_waiters[entry_slot_q[e]] + 1'b1;
+    end
+    for (int unsigned s = 0; s < RetSlots; s++) begin
+      slot_refs_wrong[s] = slot_refs_q[s] != slot_waiters[s];
+      slot_free_wrong[s] = slot_free_q[s] != (slot_waiters[s] == '0 && !slot_pending[s]);
+    end
+  end
+
+  `AL1_ASSERT(PopInTakeOrder, fire |-> entry_order_q[i_entry_q] == order_left_q[i_list_q])
+  `AL1_ASSERT(SlotRefsCountWaiters, slot_refs_wrong == '0)
+  `AL1_ASSERT(SlotFreeWithoutWaiters, slot_free_wrong == '0)
+  `AL1_ASSERT(EntryFreeWhenNotLive, entry_free_q == ~(entry_live_q | entry_pending))
+`endif
+
   `AL1_ASSERT_INIT(WavesInRange, Waves >= 2 && Waves <= MaxWaves)
   `AL1_ASSERT_INIT(EntriesInRange, RetEntries >= 2 && RetEntries <= (1 << RetIdxW))
   `AL1_ASSERT_INIT(SlotsInRange, RetSlots >= 2 && RetSlots <= (1 << RetIdxW))

@@ -57,13 +57,13 @@ module al1_tag_pipe
     output wave_t                     a_rel_wave_o,
 
     // stage broadcasts
-    output logic                  t_valid_o,
-    output pipe_op_t              t_op_o,
-    output logic                  c_valid_o,
-    output pipe_op_t              c_op_o,
-    output line_data_t            c_data_o,
-    output logic                  c_hit_o,
-    output logic                  c_inplace_o,
+    output logic       t_valid_o,
+    output pipe_op_t   t_op_o,
+    output logic       c_valid_o,
+    output pipe_op_t   c_op_o,
+    output line_data_t c_data_o,
+    output logic       c_hit_o,
+    output logic       c_inplace_o,
 
     // epochs and fills at C
     input epoch_t   cur_epoch_i,
@@ -627,14 +627,14 @@ module al1_tag_pipe
 
   // data op
   always_comb begin
-    c_dop_o          = '0;
-    c_dop_o.kind     = DOP_NONE;
-    c_dop_o.set      = SetW'(c_set);
-    c_dop_o.slot     = c_op_q.ret_slot;
-    c_dop_o.rsp_line = c_op_q.rsp_line;
-    c_dop_o.mask     = c_op_q.mask;
-    c_dop_o.amo      = c_op_q.amo;
-    c_dop_o.amo_wide = c_op_q.amo_wide;
+    c_dop_o            = '0;
+    c_dop_o.kind       = DOP_NONE;
+    c_dop_o.set        = SetW'(c_set);
+    c_dop_o.slot       = c_op_q.ret_slot;
+    c_dop_o.rsp_line   = c_op_q.rsp_line;
+    c_dop_o.mask       = c_op_q.mask;
+    c_dop_o.amo        = c_op_q.amo;
+    c_dop_o.amo_wide   = c_op_q.amo_wide;
     c_dop_o.amo_return = c_op_q.amo_return;
     if (c_fill) begin
       c_dop_o.kind    = DOP_FILL;
@@ -708,6 +708,7 @@ module al1_tag_pipe
   `AL1_ASSERT(LineHeldOnce, grant_front && need_line |-> !front_held)
   `AL1_ASSERT(FillNotHeld, grant_fill |-> !fill_held)
   `AL1_ASSERT(OneHolderPerLine, c_lookup |-> $onehot0(c_holder))
+  `AL1_ASSERT(InstallKeepsOneHolder, c_install |-> (c_holder & ~(Ways'(1) << c_install_way)) == '0)
   `AL1_ASSERT(HitIsResident, c_hit |-> |c_resident)
   `AL1_ASSERT(InstallNotBusy, c_install |-> !c_busy[c_install_way])
   `AL1_ASSERT(InstallOnlyFill, c_install |-> c_fill)
