@@ -1,0 +1,150 @@
+Formal proofs
+=============
+
+``make formal`` runs every ``dv/formal/*.sby`` file with SymbiYosys, several at a time, each under
+a limit of ``FORMAL_TIMEOUT`` seconds (900 by default). The target passes only when every proof
+ends in PASS, so a failed, undecided or timed-out proof fails it.
+
+Return path, MSHR and tag pipeline proofs
+-----------------------------------------
+
+Each proof instantiates one unit at the smallest size at which its requests collide and drives
+every input from a free variable. Assumptions in the harness keep the inputs to what the
+neighbouring units can send. The properties are immediate assertions in the harness, and shadow
+state kept by the harness supplies the history a property needs. The unit's own concurrent
+assertions are compiled out with ``SYNTHESIS``, because Yosys takes only single-expression
+properties. Every property is also written as a concurrent assertion in its unit, so each
+top-level test checks it in Verilator.
+
+``ret_path`` and ``mshr_alloc`` are proved by k-induction. Besides the properties, their harnesses
+assert invariants that tie each state register of the unit to the shadow state, so the induction
+step closes at a small depth. The invariants are proved along with the properties and are not
+assumed. ``tag_holder`` is proved by PDR in ABC. No proof is bounded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 11 14 20 29 13 13
+
+   * - Proof
+     - Unit
+     - Sizes
+     - Property
+     - Mode and depth
+     - Result and run time
+   * - ``ret_path``
+     - ``al1_ret_path``
+     - 2 waves and the extra list, 4 return entries, 4 return slots
+     - Responses of each wave leave in the order their requests took return entries.
+       Entry and slot free bits, slot reference counts and the offered entry and slot always
+       match the waiters counted by the harness.
+     - prove, k-induction, depth 2 (Bitwuzla)
+     - PASS, 62 s (48 s processor time)
+   * - ``mshr_alloc``
+     - ``al1_mshr``
+     - 4 MSHRs, 2 lines, 4-bit epochs
+     - An entry is allocated only when free and freed exactly at its fill. Every miss merges or
+       allocates. A merge joins the one installable MSHR of its line and gets its slot. At most
+       one MSHR per line is open, and a fill is installable only if nothing superseded it.
+     - prove, k-induction, depth 8 (Yices)
+     - PASS, 8 s (6 s processor time)
+   * - ``tag_holder``
+     - ``al1_tag_pipe`` with ``al1_tag_array`` and ``al1_plru``
+     - 2 sets, 2 ways, 4 tags per set, 4-bit epochs, two-beat lines
+     - Two valid ways of one set never hold the same tag. The lookup at C, corrected by the
+       commit record, equals the tag, epoch and valid arrays.
+     - prove, PDR
+     - PASS, 29 s (17 s processor time)
+
+The run times are those of one ``make formal`` run with the three proofs side by side on a shared
+machine. The whole target took 63 s.
+
+Each proof was also run once against a copy of its unit with a single planted fault, and none
+passed. The faults were a list append that always starts a new list head (``al1_ret_path``), a
+store that no longer closes the open MSHR of its line (``al1_mshr``) and a lookup that ignores
+the commit record for a line installed one cycle earlier (``al1_tag_pipe``).
+
+Return path
+~~~~~~~~~~~
+
+The harness stands for the pipeline around ``al1_ret_path``. A request is taken only while the
+unit offers an entry and a slot, and it reaches C two cycles later. There it becomes a hit, a
+primary miss or a merge into the slot of another miss whose MSHR is still open. A fill closes an
+open slot in any cycle without a front-side operation at C, so fills come back in any order. A
+slot is written once with a free error flag, in any cycle after its hit or fill passed C. This
+allows more than the real E-stage timing. The response port ready is free.
+
+Waves 0 and 1 are legal. Wave 2 stands for the illegal waves, which share the extra list, and a
+second illegal wave on that list is not driven. Every request carries its position in its wave's
+take order in lanes 0 to 3. A response must carry the next position of its wave and must not
+leave before its request was taken. The harness counts an entry as a waiter on its slot from the
+take until the pop, and moves it to the primary's slot at a merge.
+
+MSHRs
+~~~~~
+
+The harness feeds ``al1_mshr`` a stream of operations through A, T and C with no stalls. The
+source, operation, scope, illegal flag, line and return slot of each operation are free, and the
+hit flag at C is free. A load is admitted at A only while ``avail_o`` is set. The response buffer
+sends one fill per read request, for an entry whose read was sent, with the line that the unit
+returns at A. The epoch advances by one, and only for an acquire at C. The acquire epoch of the
+wave at C is younger than the retire age (4 at 4-bit epochs), as the epoch manager ensures.
+
+The harness marks an entry busy from its read request to the C stage of its fill. It marks an
+entry superseded when a store, an atomic or a newer miss of its line passes C, and when a
+system-scope load allocated it. An entry must be open exactly while it is busy, not superseded
+and younger than the retire age. Because each miss merges or allocates and a merge gets the slot
+of the primary, which the fill of that entry writes, every waiter is counted on exactly one
+slot.
+
+Tag pipeline
+~~~~~~~~~~~~
+
+The harness instantiates the whole ``al1_tag_pipe``: the A-stage arbiter and reservations, the
+bank schedule, the same-line hold, the tag and epoch arrays (flops at this size), the valid bits,
+the pseudo-LRU tree, the read-modify-write tracking and the commit record. Nothing in the unit is
+abstracted. Front-side requests, fills, internal work, sweeps and every reservation input are
+free, and requests need not be held while not ready. Lines are limited to four tags per set. The
+MSHR's installable flag and fill epoch are free, except that a fill with a data error is never
+installable. Fills of any line may therefore install, including two installable fills of one
+line back to back, which is more than ``al1_mshr`` allows. The epoch advances by one at a time
+and the wave's acquire epoch is younger than the retire age.
+
+Assertions in the units
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The assertions below restate the proved properties for simulation. They run beside the units'
+earlier assertions on the same rules, such as ``AllocHasFree``, ``FillOfLiveEntry`` and
+``FreeCountMatches`` in ``al1_mshr`` and ``OneHolderPerLine`` in ``al1_tag_pipe``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 28 52
+
+   * - Unit
+     - Assertion
+     - Checks
+   * - ``al1_ret_path``
+     - ``PopInTakeOrder``
+     - The entry popped from a list is the oldest one taken for that list.
+   * - ``al1_ret_path``
+     - ``SlotRefsCountWaiters``
+     - Each slot's reference count equals the number of live entries that point to it.
+   * - ``al1_ret_path``
+     - ``SlotFreeWithoutWaiters``
+     - A slot is free exactly when no live or appending entry points to it.
+   * - ``al1_ret_path``
+     - ``EntryFreeWhenNotLive``
+     - An entry is free exactly when it is neither live nor being appended.
+   * - ``al1_mshr``
+     - ``OneOpenEntryPerLine``
+     - At most one open entry holds the line of the previous operation at C. A second open entry
+       can only come from an allocation, so this catches it in the cycle it appears.
+   * - ``al1_mshr``
+     - ``WriteClosesLine``
+     - No entry of a line is open in the cycle after a store or atomic to that line passed C.
+   * - ``al1_mshr``
+     - ``ReservationsFit``
+     - Loads reserved between A and C never outnumber the free entries.
+   * - ``al1_tag_pipe``
+     - ``InstallKeepsOneHolder``
+     - A fill installs into the way that already holds its line, if any.
