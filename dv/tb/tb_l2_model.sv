@@ -90,7 +90,7 @@ module tb_l2_model
   int unsigned                unknown_tag_permille = 0;
   int unsigned                read_tags = 1 << LinkIdxW;
   int unsigned                write_tags = 1 << LinkIdxW;
-  bit                         overcredit_armed = 1'b0;
+  int unsigned                phantom_credits = 0;
 
   // statistics, readable by the testbench
   int unsigned                reads_performed = 0;
@@ -102,6 +102,7 @@ module tb_l2_model
   int unsigned                ack_errors_injected = 0;
   int unsigned                unknown_tags_injected = 0;
   int unsigned                overcredits_injected = 0;
+  link_tag_t                  last_beyond_tag;
 
   // golden memory and link state
   line_data_t                 memory                      [line_addr_t];
@@ -177,12 +178,15 @@ module tb_l2_model
     write_tags = writes;
   endtask
 
-  task automatic inject_overcredit();
-    overcredit_armed = 1'b1;
+  // The model believes it holds this many more response credits than the L1 granted. It spends
+  // them on data beats only, because an acknowledgement beyond the credits counts as a failed
+  // write at the L1 while the model has performed it.
+  task automatic inject_overcredit(int unsigned extra = 1);
+    phantom_credits += extra;
   endtask
 
   function automatic bit overcredit_pending();
-    return overcredit_armed;
+    return phantom_credits != 0;
   endfunction
 
   // every request answered, every beat credit back, no remote work left
@@ -653,6 +657,164 @@ module tb_l2_model
     return 1'b1;
   endfunction
 
+  // Response beat upsets. A data response for a chosen line is cut after some of its beats by a
+  // beat that does not continue it, or a lone data beat with a nonzero index is sent between
+  // responses. The model then forgets the cut response, as the L1 has completed it.
+  typedef enum int unsigned {
+    CUT_OTHER_DATA,
+    CUT_OTHER_ACK,
+    CUT_UNKNOWN_TAG,
+    CUT_SAME_TAG
+  } cut_e;
+
+  localparam int unsigned CutWaitLimit = 400;
+
+  bit                         cut_armed = 1'b0;
+  line_addr_t                 cut_line;
+  cut_e                       cut_mode;
+  int unsigned                cut_after;
+  int unsigned                cut_waited;
+  int unsigned                cuts_injected = 0;
+  link_tag_t                  last_cut_tag;
+  line_addr_t                 last_cut_line;
+  bit                         lone_armed = 1'b0;
+  bit                         lone_known;
+  line_addr_t                 lone_line;
+  int unsigned                lone_beat;
+  int unsigned                lone_beats_injected = 0;
+  link_tag_t                  last_lone_tag;
+  line_addr_t                 read_line_of                [ link_tag_t];
+
+  always @(posedge clk_i) begin
+    if (rst_ni && link_req_valid_i && link_req_i.kind == LINK_READ) begin
+      read_line_of[link_req_i.tag] = link_req_i.line;
+    end
+  end
+
+  task automatic cut_response(line_addr_t line, int unsigned mode, int unsigned after_beats);
+    cut_armed  = 1'b1;
+    cut_line   = line;
+    cut_mode   = cut_e'(mode);
+    cut_after  = (after_beats < 1) ? 1 : (after_beats > LinkBeats - 1) ? LinkBeats - 1 : after_beats;
+    cut_waited = 0;
+  endtask
+
+  // known selects the tag of the outstanding read of line, otherwise a tag nobody holds
+  task automatic send_lone_beat(bit known, line_addr_t line, int unsigned beat);
+    lone_armed = 1'b1;
+    lone_known = known;
+    lone_line  = line;
+    lone_beat  = (beat < 1) ? 1 : (beat > MaxLinkBeats - 1) ? MaxLinkBeats - 1 : beat;
+  endtask
+
+  function automatic bit cut_pending();
+    return cut_armed;
+  endfunction
+
+  function automatic bit lone_pending();
+    return lone_armed;
+  endfunction
+
+  // a read of line that the model has taken and not fully answered
+  function automatic bit outstanding_read(line_addr_t line, output link_tag_t tag);
+    foreach (tag_busy[t]) begin
+      if (t[LinkTagW-1] || !read_line_of.exists(t) || read_line_of[t] != line) continue;
+      if (current_active && current.tag == t) continue;
+      tag = t;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void stage_fault_beat(link_tag_t tag, int unsigned beat, bit unknown,
+                                           link_tag_t alt_tag);
+    stage_valid   = 1'b1;
+    stage_unknown = unknown;
+    stage_alt_tag = alt_tag;
+    stage_rsp     = '{tag: tag, kind: LINK_RSP_DATA, error: 1'b0, beat: LinkBeatW'(beat)};
+    for (int unsigned k = 0; k < LinkBits / 32; k++) stage_data[32*k+:32] = $urandom();
+    rsp_credits--;
+    beats_sent++;
+  endfunction
+
+  function automatic void forget_current();
+    current_active = 1'b0;
+    if (tag_busy.exists(current.tag)) begin
+      if (tag_busy[current.tag] > 1) tag_busy[current.tag]--;
+      else tag_busy.delete(current.tag);
+    end
+    cut_armed     = 1'b0;
+    last_cut_tag  = current.tag;
+    last_cut_line = cut_line;
+    cuts_injected++;
+  endfunction
+
+  // Returns 1 when it has used this cycle of the response channel. A switch to another ready
+  // response returns 0, so that the normal path sends that response's first beat.
+  function automatic bit beat_fault_step();
+    link_tag_t   tag;
+    link_tag_t   spare;
+    int          pick;
+    int unsigned wrong;
+
+    if (lone_armed && !current_active && rsp_credits > 0) begin
+      if (lone_known) begin
+        if (!outstanding_read(lone_line, tag)) return 1'b0;
+        stage_fault_beat(tag, lone_beat, 1'b0, tag);
+      end else begin
+        if (!free_write_tags(tag, spare)) return 1'b0;
+        stage_fault_beat(tag, lone_beat, 1'b1, spare);
+      end
+      lone_armed    = 1'b0;
+      last_lone_tag = tag;
+      lone_beats_injected++;
+      return 1'b1;
+    end
+
+    if (!cut_armed || !current_active || !current.is_data || current_beat != cut_after) return 1'b0;
+    if (current.tag[LinkTagW-1] || !read_line_of.exists(current.tag)) return 1'b0;
+    if (read_line_of[current.tag] != cut_line) return 1'b0;
+    if (rsp_credits == 0) return 1'b1;
+
+    case (cut_mode)
+      CUT_OTHER_DATA, CUT_OTHER_ACK: begin
+        pick = -1;
+        foreach (responses[i]) begin
+          if (responses[i].send_at <= cycle && !responses[i].error &&
+              responses[i].is_data == (cut_mode == CUT_OTHER_DATA)) begin
+            pick = i;
+            break;
+          end
+        end
+        if (pick < 0 && cut_waited < CutWaitLimit) begin
+          cut_waited++;
+          return 1'b1;
+        end
+        if (pick >= 0) begin
+          forget_current();
+          current = responses[pick];
+          responses.delete(pick);
+          current_active = 1'b1;
+          current_beat   = 0;
+          return 1'b0;
+        end
+        // nothing to switch to in time: cut with an unknown tag instead
+        if (!free_write_tags(tag, spare)) return 1'b1;
+        stage_fault_beat(tag, 0, 1'b1, spare);
+      end
+      CUT_UNKNOWN_TAG: begin
+        if (!free_write_tags(tag, spare)) return 1'b1;
+        stage_fault_beat(tag, 0, 1'b1, spare);
+      end
+      default: begin
+        do wrong = 1 + $urandom % (MaxLinkBeats - 1); while (wrong == current_beat);
+        stage_fault_beat(current.tag, wrong, 1'b0, current.tag);
+      end
+    endcase
+    forget_current();
+    return 1'b1;
+  endfunction
+
   // response channel, one beat per cycle
   function automatic void send_beat();
     int unsigned ready  [$];
@@ -663,6 +825,7 @@ module tb_l2_model
 
     stage_valid   = 1'b0;
     stage_unknown = 1'b0;
+    if (beat_fault_step()) return;
 
     if (!current_active) begin
       if (rsp_credits > 0 && chance(unknown_tag_permille) && free_write_tags(first, second)) begin
@@ -689,7 +852,7 @@ module tb_l2_model
 
     if (chance(rsp_gap_permille)) return;
     beyond = rsp_credits == 0;
-    if (beyond && !(overcredit_armed && current.is_data)) return;
+    if (beyond && !(phantom_credits != 0 && current.is_data)) return;
 
     stage_valid = 1'b1;
     stage_rsp = '{
@@ -701,8 +864,9 @@ module tb_l2_model
     stage_data = current.is_data ? current.data[current_beat*LinkBits+:LinkBits] : '0;
     beats_sent++;
     if (beyond) begin
-      overcredit_armed = 1'b0;
+      phantom_credits--;
       overcredits_injected++;
+      last_beyond_tag = current.tag;
     end else begin
       rsp_credits--;
     end

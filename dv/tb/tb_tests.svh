@@ -539,35 +539,49 @@ task automatic test_rel_lane_stall();
   end
 endtask
 
-// a beat beyond the credits during a burst of misses, then clean bursts
+// Beats beyond the credits. The L2 model believes it holds two more response credits than the
+// L1 granted. The response port is held not ready and a stream of stores to resident lines takes
+// stage A and the data banks, so the fills drain slower than the misses return and the L2 runs
+// out of real credits.
 task automatic test_overcredit();
   int unsigned errors_before;
+  int unsigned misses = (Mshrs < 48) ? Mshrs : 48;
+  longint unsigned start;
   line_addr_t warm[$];
   for (int unsigned i = 0; i < 8; i++) warm.push_back(line_at(i, 0));
   u_l2.set_fixed_latency(10);
   foreach (warm[i]) void'(send_load(0, warm[i]));
   wait_quiet();
 
-  // misses return back to back while hits and stores keep the pipe busy
   u_l2.set_fixed_latency(40);
-  u_ref.allow_load_error = 1;
-  u_l2.inject_overcredit();
-  for (int unsigned burst = 0; burst < 10 && u_l2.overcredit_pending(); burst++) begin
-    for (int unsigned i = 0; i < Mshrs; i++) begin
+  u_ref.allow_load_error   = 1;
+  u_ref.strict_load_errors = 1;
+  errors_before            = u_ref.error_responses;
+  u_l2.inject_overcredit(2);
+  for (int unsigned round = 0; round < 10 && u_l2.overcredit_pending(); round++) begin
+    u_coal.set_backpressure(0, round % 3 == 2 ? 0 : 1000, 0, 0);
+    for (int unsigned i = 0; i < misses - (round % 2) * misses / 2; i++) begin
       void'(send_load(i % Waves, fresh_line()));
-      void'(send_load((i + 1) % Waves, warm[i%warm.size()]));
-      if (i % 4 == 0)
-        void'(send_store((i + 2) % Waves, warm[(i+3)%warm.size()], lane_bytes(32'h0000_0101)));
     end
+    start = u_ref.cycle;
+    for (int unsigned n = 0; u_l2.overcredit_pending() && u_ref.cycle - start < 2000; n++) begin
+      while (u_coal.queued() > 4) @(posedge clk);
+      void'(send_store(n % Waves, warm[n%warm.size()], lane_bytes(lane_mask_t'($urandom()) | 1)));
+    end
+    u_coal.set_backpressure(0, 0, 0, 0);
     wait_quiet();
   end
   u_ref.allow_load_error = 0;
-  if (u_l2.overcredit_pending())
-    u_ref.fail("the L2 never ran out of credits, so no beat went beyond them");
-  else if (u_ref.error_responses == 0)
-    u_ref.fail("no load completed with error after the lost beat");
-  $display("over-credit beat sent, %0d load responses with error", u_ref.error_responses);
+  $display("%0d beats beyond the credits, %0d load responses with error",
+           u_l2.overcredits_injected, u_ref.error_responses - errors_before);
+  if (u_l2.overcredits_injected == 0) begin
+    u_ref.fail("the L2 never ran out of real credits, so no beat went beyond them");
+  end else begin
+    link_check_beyond(errors_before);
+  end
+  u_ref.strict_load_errors = 0;
 
+  // clean bursts afterwards
   errors_before = u_ref.error_responses;
   u_l2.set_random_latency(5, 60);
   for (int unsigned round = 0; round < 3; round++) begin

@@ -1,6 +1,7 @@
 // register, error and reset tests
 
 `include "tb_apb.svh"
+`include "tb_tests_link.svh"
 
 localparam logic [ApbDataW-1:0] RegsConfig0 = ApbDataW'(
     (CacheBytes / 1024) | (Ways << 8) | (al1_cfg_pkg::Banks << 13) | (Mshrs << 16) | (Waves << 23)
@@ -910,6 +911,6 @@ task automatic run_regs_test(string name, output bit found);
     "link_ack_error": regs_test_ack_error();
     "link_unknown_tag": regs_test_unknown_tag();
     "reset_traffic": regs_test_reset();
-    default: found = 1'b0;
+    default: run_link_test(name, found);
   endcase
 endtask

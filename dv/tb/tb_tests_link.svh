@@ -1,0 +1,311 @@
+// link fault tests
+
+localparam int unsigned ErrLinkBeat = 12;
+localparam int unsigned LinkWaiters = (Waves >= 6) ? 3 : 1;
+localparam int unsigned LinkWriteTags = al1_cfg_pkg::WriteTags;
+localparam logic [ApbDataW-1:0] LinkBeatBit = 1 << ErrLinkBeat;
+localparam logic [ApbDataW-1:0] LinkTagBit = 1 << ERR_LINK_TAG;
+localparam logic [ApbDataW-1:0] LinkCreditBit = 1 << ERR_LINK_CREDIT;
+
+typedef enum int unsigned {
+  FAULT_CUT_DATA,
+  FAULT_CUT_ACK,
+  FAULT_CUT_UNKNOWN,
+  FAULT_CUT_SAME,
+  FAULT_LONE_UNKNOWN,
+  FAULT_LONE_KNOWN
+} link_fault_e;
+
+// error responses per wave, and the lines whose response lost a beat
+int unsigned link_error_rsp[MaxWaves] = '{default: 0};
+int unsigned link_cuts_seen = 0;
+int unsigned link_beyond_seen = 0;
+longint link_req_valid_cycles = 0;
+longint link_req_taken_cycles = 0;
+bit link_background_on = 0;
+line_addr_t link_pool[$];
+
+// A lost beat makes its line's waiting loads fail. The strict load error check of the reference
+// model is told about it as if an error fill had arrived.
+always @(posedge clk) begin
+  if (u_l2.cuts_injected != link_cuts_seen) begin
+    link_cuts_seen = u_l2.cuts_injected;
+    u_ref.error_fill_at[u_l2.last_cut_line] = u_ref.cycle;
+  end
+  if (u_l2.overcredits_injected != link_beyond_seen) begin
+    link_beyond_seen = u_l2.overcredits_injected;
+    if (u_ref.read_tag_line.exists(u_l2.last_beyond_tag)) begin
+      u_ref.error_fill_at[u_ref.read_tag_line[u_l2.last_beyond_tag]] = u_ref.cycle;
+    end
+  end
+  if (rst_n && rsp_valid && rsp_ready && rsp.error) link_error_rsp[rsp.wave]++;
+  if (rst_n && req_valid) link_req_valid_cycles++;
+  if (rst_n && req_valid && req_ready) link_req_taken_cycles++;
+end
+
+task automatic link_wait_waves_done(int unsigned waves, string what);
+  longint unsigned start = u_ref.cycle;
+  bit busy = 1'b1;
+  while (busy && u_ref.cycle - start < 4000) begin
+    @(posedge clk);
+    busy = 1'b0;
+    for (int unsigned w = 0; w < waves; w++) busy |= u_ref.load_q[w].size() != 0;
+  end
+  if (busy) u_ref.fail($sformatf("%s: loads of the waiting waves never returned", what));
+endtask
+
+// status bits, recorded cause and line, and the interrupt level
+task automatic link_check_status(logic [ApbDataW-1:0] required, logic [ApbDataW-1:0] allowed,
+                                 line_addr_t beat_line, bit zero_ok, string what);
+  logic [ApbDataW-1:0] status;
+  logic [ApbDataW-1:0] info;
+  logic [ApbDataW-1:0] lo;
+  logic [ApbDataW-1:0] hi;
+  logic [ApbDataW-1:0] ctrl;
+  line_addr_t recorded;
+  apb_read(ApbErrStatus, status);
+  apb_read(ApbErrInfo, info);
+  apb_read(ApbErrLineLo, lo);
+  apb_read(ApbErrLineHi, hi);
+  apb_read(ApbCtrl, ctrl);
+  recorded = line_addr_t'({hi[8:0], lo});
+  if ((status & required) != required || (status & ~allowed) != 0) begin
+    u_ref.fail($sformatf("%s: ERR_STATUS %h, expected %h and at most %h", what, status, required,
+                         allowed));
+  end
+  if (info[31:4] != 0 || !allowed[info[3:0]]) begin
+    u_ref.fail($sformatf("%s: ERR_INFO %h, expected a cause of %h", what, info, allowed));
+  end else if (info[3:0] == ErrLinkBeat) begin
+    if (recorded != beat_line && !(zero_ok && recorded == 0)) begin
+      u_ref.fail($sformatf("%s: error line %h, expected %h%s", what, recorded, beat_line,
+                           zero_ok ? " or 0" : ""));
+    end
+  end else if (recorded != 0) begin
+    u_ref.fail($sformatf("%s: error line %h for cause %0d, expected 0", what, recorded, info[3:0]
+               ));
+  end
+  if (hi[31:9] != 0) u_ref.fail($sformatf("%s: ERR_LINE_HI %h has reserved bits set", what, hi));
+  @(posedge clk);
+  if (irq !== (ctrl[0] && status != 0)) begin
+    u_ref.fail($sformatf("%s: irq %b with IRQ_EN %b and ERR_STATUS %h", what, irq, ctrl[0], status
+               ));
+  end
+endtask
+
+// loads, stores and releases from the waves above the waiters, until told to stop
+task automatic link_background();
+  while (link_background_on) begin
+    int unsigned w = $urandom_range(Waves - 1, LinkWaiters);
+    int unsigned kind = $urandom_range(99, 0);
+    line_addr_t  line = link_pool[$urandom_range(link_pool.size()-1, 0)];
+    if (u_coal.queued() > 3) begin
+      @(posedge clk);
+      continue;
+    end
+    if (kind < 30) void'(send_load(w, fresh_line(), random_mask()));
+    else if (kind < 55) void'(send_load(w, line, random_mask()));
+    else if (kind < 85) void'(send_store(w, line, random_mask()));
+    else if (kind < 92) void'(send_release(w, scope_e'($urandom_range(2, 0))));
+    else if (kind < 94) void'(send_acquire(w));
+    else wait_cycles($urandom_range(6, 1));
+  end
+endtask
+
+task automatic link_beat_round(link_fault_e fault, int unsigned round);
+  line_addr_t x = fresh_line();
+  int unsigned waiters = (fault == FAULT_LONE_UNKNOWN) ? 0 : 1 + round % LinkWaiters;
+  bit cut = fault <= FAULT_CUT_SAME;
+  int unsigned errors_before[LinkWaiters];
+  int unsigned cuts_before = u_l2.cuts_injected;
+  int unsigned lone_before = u_l2.lone_beats_injected;
+  int unsigned reads_before;
+  longint unsigned start;
+  link_tag_t tag;
+  string what = $sformatf("round %0d fault %s", round, fault.name());
+
+  apb_write(ApbCtrl, 32'(round % 2));
+  regs_clear_errors();
+  foreach (errors_before[w]) errors_before[w] = link_error_rsp[w];
+
+  // the four cut faults are numbered as the L2 model's cut modes
+  if (cut) u_l2.cut_response(x, int'(fault), $urandom_range(LinkBeats - 1, 1));
+  if (fault == FAULT_LONE_UNKNOWN) u_l2.send_lone_beat(1'b0, '0, $urandom_range(MaxLinkBeats - 1, 1));
+  for (int unsigned w = 0; w < waiters; w++) begin
+    void'(send_load(w, x, w == 0 ? '1 : lane_bytes(lane_mask_t'($urandom()) | 1)));
+  end
+  if (fault == FAULT_LONE_KNOWN) begin
+    start = u_ref.cycle;
+    while (!u_l2.outstanding_read(x, tag) && u_ref.cycle - start < 2000) @(posedge clk);
+    u_l2.send_lone_beat(1'b1, x, $urandom_range(MaxLinkBeats - 1, 1));
+  end
+
+  // the fault goes out, then every waiter returns
+  start = u_ref.cycle;
+  while ((cut ? u_l2.cuts_injected == cuts_before : u_l2.lone_beats_injected == lone_before) &&
+         u_ref.cycle - start < 3000) begin
+    @(posedge clk);
+  end
+  if (cut ? u_l2.cuts_injected == cuts_before : u_l2.lone_beats_injected == lone_before) begin
+    u_ref.fail($sformatf("%s: the L2 model never sent the faulty beat", what));
+    return;
+  end
+  link_wait_waves_done(waiters, what);
+  for (int unsigned w = 0; w < waiters; w++) begin
+    int unsigned got = link_error_rsp[w] - errors_before[w];
+    if (got != (cut ? 1 : 0)) begin
+      u_ref.fail($sformatf("%s: wave %0d waiting on line %h got %0d error responses, expected %0d",
+                           what, w, x, got, cut ? 1 : 0));
+    end
+  end
+
+  // status, cause and line
+  wait_cycles(8);
+  case (fault)
+    FAULT_CUT_DATA, FAULT_CUT_ACK: link_check_status(LinkBeatBit, LinkBeatBit, x, 1'b0, what);
+    FAULT_CUT_UNKNOWN:
+    link_check_status(LinkBeatBit | LinkTagBit, LinkBeatBit | LinkTagBit, x, 1'b0, what);
+    FAULT_CUT_SAME: link_check_status(LinkBeatBit, LinkBeatBit | LinkTagBit, x, 1'b1, what);
+    FAULT_LONE_KNOWN: link_check_status(LinkBeatBit, LinkBeatBit, x, 1'b1, what);
+    default: link_check_status(LinkBeatBit, LinkBeatBit | LinkTagBit, '0, 1'b0, what);
+  endcase
+  regs_clear_errors();
+
+  // a cut line was installed nowhere, so the next load reads L2 again
+  if (waiters == 0) return;
+  reads_before = regs_reads_to(x);
+  void'(send_load(0, x));
+  if (waiters > 1) void'(send_load(1, x, lane_bytes(32'h8000_0001)));
+  link_wait_waves_done(waiters, what);
+  if (cut && regs_reads_to(x) == reads_before) begin
+    u_ref.fail($sformatf("%s: the load after the cut response of %h did not read L2", what, x));
+  end
+  for (int unsigned w = 0; w < waiters; w++) begin
+    if (link_error_rsp[w] != errors_before[w] + (cut ? 1 : 0)) begin
+      u_ref.fail($sformatf("%s: a later load of %h from wave %0d returned an error", what, x, w));
+    end
+  end
+endtask
+
+// data responses cut by a beat that does not continue them, and lone beats, under traffic
+task automatic link_test_beat_break();
+  int unsigned rounds = 24;
+  for (int unsigned i = 0; i < 8; i++) link_pool.push_back(line_at(24 + i % 4, i));
+  u_l2.set_random_latency(30, 70);
+  u_l2.set_credit_delay(0, 2);
+  u_ref.allow_load_error   = 1;
+  u_ref.strict_load_errors = 1;
+  link_background_on = 1;
+  fork
+    link_background();
+  join_none
+  for (int unsigned round = 0; round < rounds; round++) begin
+    link_beat_round(link_fault_e'(round % 6), round);
+  end
+  link_background_on = 0;
+  regs_settle();
+  apb_write(ApbCtrl, 0);
+  $display("%0d cut responses, %0d lone beats, %0d load responses with error", u_l2.cuts_injected,
+           u_l2.lone_beats_injected, u_ref.error_responses);
+  if (u_l2.cuts_injected != rounds / 6 * 4 || u_l2.lone_beats_injected != rounds / 6 * 2) begin
+    u_ref.fail("not every fault was injected");
+  end
+  if (u_l2.rsp_credits_held() != RspCredits) begin
+    u_ref.fail($sformatf("the L2 holds %0d response credits at the end, granted %0d",
+                         u_l2.rsp_credits_held(), RspCredits));
+  end
+
+  // traffic goes on without faults
+  for (int unsigned n = 0; n < 300; n++) begin
+    int unsigned w = $urandom_range(Waves - 1, 0);
+    while (u_coal.queued() > 3) @(posedge clk);
+    if (n % 3 == 0) void'(send_store(w, link_pool[n%link_pool.size()], random_mask()));
+    else void'(send_load(w, n % 2 ? fresh_line() : link_pool[n%link_pool.size()]));
+  end
+  regs_settle();
+  apb_expect(ApbErrStatus, 0, " after the faults");
+  u_ref.strict_load_errors = 0;
+endtask
+
+// Every write is acknowledged with an error while the front side offers a request in every
+// cycle, most of them stores to many lines, so invalidates compete with fills and stores at A.
+task automatic link_test_ack_storm();
+  line_addr_t pool[$];
+  int unsigned requests = Large ? 9000 : 6000;
+  int unsigned acks_before;
+  int unsigned writes_before;
+  int unsigned storm_acks;
+  longint valid_before;
+  longint taken_before;
+  real offered;
+  for (int unsigned i = 0; i < 4 * Sets; i++) pool.push_back(line_at(i % Sets, 30 + i / Sets));
+  u_l2.set_random_latency(30, 90);
+  u_l2.set_credit_delay(0, 2);
+  for (int unsigned i = 0; i < pool.size(); i += 2) void'(send_load(i % Waves, pool[i]));
+  wait_quiet();
+
+  u_l2.set_ack_error_rate(1000);
+  acks_before  = u_l2.ack_errors_injected;
+  valid_before = link_req_valid_cycles;
+  taken_before = link_req_taken_cycles;
+  for (int unsigned n = 0; n < requests; n++) begin
+    int unsigned w = $urandom_range(Waves - 1, 0);
+    int unsigned kind = $urandom_range(99, 0);
+    line_addr_t  line = pool[$urandom_range(pool.size()-1, 0)];
+    while (u_coal.queued() > 6) @(posedge clk);
+    if (kind < 55) void'(send_store(w, line, random_mask()));
+    else if (kind < 80) void'(send_load(w, line, random_mask()));
+    else if (kind < 85) void'(send_load(w, fresh_line()));
+    else if (kind < 96) void'(send_release(w, scope_e'($urandom_range(2, 0))));
+    else void'(send_acquire(w));
+  end
+  wait_quiet();
+  storm_acks = u_l2.ack_errors_injected - acks_before;
+  offered = real'(link_req_valid_cycles - valid_before);
+  $display("%0d acknowledgements with error, front side valid in %0d cycles, taken in %0d",
+           storm_acks, link_req_valid_cycles - valid_before, link_req_taken_cycles - taken_before);
+  if (storm_acks <= 4 * LinkWriteTags) begin
+    u_ref.fail($sformatf("only %0d acknowledgements with error for %0d write tags", storm_acks,
+                         LinkWriteTags));
+  end
+  u_l2.set_ack_error_rate(0);
+
+  // later loads of every line read what L2 holds
+  wait_cycles(40);
+  foreach (pool[i]) void'(send_load(i % Waves, pool[i]));
+  wait_quiet();
+
+  // each wave takes its owed error, then writes flow again without one
+  for (int unsigned w = 0; w < Waves; w++) void'(send_release(w));
+  wait_quiet();
+  writes_before = u_l2.writes_performed;
+  for (int unsigned w = 0; w < Waves; w++) begin
+    void'(send_store(w, pool[w%pool.size()], lane_bytes(32'h0000_0001 << (w % 32))));
+    void'(send_release(w, w % 3 == 0 ? SCOPE_SYS : SCOPE_DEV));
+  end
+  wait_quiet();
+  if (u_l2.writes_performed == writes_before) u_ref.fail("no write was performed after the storm");
+  regs_clear_errors();
+endtask
+
+// beyond the credits: status and cause, and the credits the L2 ends with
+task automatic link_check_beyond(int unsigned errors_before);
+  regs_settle();
+  if (u_ref.error_responses == errors_before) begin
+    u_ref.fail("no load completed with error after a beat beyond the credits");
+  end
+  link_check_status(LinkCreditBit, LinkCreditBit, '0, 1'b0, "beat beyond the credits");
+  regs_clear_errors();
+  if (u_l2.rsp_credits_held() > RspCredits) begin
+    u_ref.fail($sformatf("the L2 holds %0d response credits, granted %0d", u_l2.rsp_credits_held(),
+                         RspCredits));
+  end
+endtask
+
+task automatic run_link_test(string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "link_beat_break": link_test_beat_break();
+    "link_ack_storm": link_test_ack_storm();
+    default: found = 1'b0;
+  endcase
+endtask
