@@ -69,7 +69,7 @@ run_one() {
   binary=$(ls "$dir"/V* | head -n 1)
   log=$dir/${test:-run}.log
   timeout "$limit" "$binary" "+verilator+seed+$seed" +verilator+rand+reset+2 "+seed=$seed" \
-    ${test:+"+test=$test"} >"$log" 2>&1
+    "+verilator+coverage+file+$out/coverage/${id//\//.}.dat" ${test:+"+test=$test"} >"$log" 2>&1
   status=$?
   if ((status == 124)); then
     echo "fail|timed out after $limit s, $log" >"$result"
@@ -89,8 +89,8 @@ export -f build_one run_one
 export out seed limit
 export SIM_FLAGS_ARRAY=${SIM_FLAGS:-}
 
-rm -rf "$out/results"
-mkdir -p "$out/results"
+rm -rf "$out/results" "$out/coverage"
+mkdir -p "$out/results" "$out/coverage"
 
 # builds side by side, sharing the cores; the testbench build of one design takes several
 # gigabytes while compiling, so two at a time keeps within the memory of a small machine
