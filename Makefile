@@ -25,12 +25,16 @@ JOBS ?= $(shell nproc)
 # The generated C++ is compiled without optimization: the testbench's inlined tasks make
 # functions so large that an optimizing build takes many times longer than the tests.
 SIM_FLAGS := --binary --timing --assert --timescale 1ns/1ps --x-assign unique \
-  --x-initial unique -Wno-fatal -CFLAGS -O0 $(WAIVERS)
+  --x-initial unique -Wno-fatal -CFLAGS -O0 $(WAIVERS) $(COVERAGE_FLAGS)
+
+# Every test build is instrumented, and each test writes its own coverage data file, which
+# make coverage merges. COVERAGE_FLAGS= on the command line builds without instrumentation.
+COVERAGE_FLAGS ?= --coverage-line --coverage-user
 
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
 
-.PHONY: all lint test elab formal model synth mutants clean check-macro-libs $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: all lint test coverage elab formal model synth mutants clean check-macro-libs $(LINT_TARGETS) $(ELAB_TARGETS)
 
 all: lint test elab
 
@@ -41,10 +45,24 @@ $(LINT_TARGETS): lint-%:
 	  --top-module al1_top
 	$(SLANG) -q -Wextra -Werror $(SLANG_WAIVERS) --error-limit 0 -f rtl/al1_$*.f $(MACRO_MODELS) --top al1_top
 
+# The stamp marks a full run of the default test lists, which is what make coverage reads.
+TEST_STAMP := $(BUILD_DIR)/test/results/complete
+TEST_SUBSET := $(filter command line,$(foreach var,BUILDS UNIT_TESTS TESTS_LARGE TESTS_SMALL \
+  TESTS_large TESTS_small COVERAGE_FLAGS,$(origin $(var))))
+
 test:
 	@OUT=$(BUILD_DIR)/test JOBS=$(JOBS) SEED=$(SEED) TEST_TIMEOUT=$(TEST_TIMEOUT) SIM_FLAGS='$(SIM_FLAGS)' \
 	  UNIT_TESTS='$(UNIT_TESTS)' BUILDS='$(BUILDS)' TESTS_large='$(TESTS_LARGE)' \
 	  TESTS_small='$(TESTS_SMALL)' bash scripts/run_tests.sh
+	@$(if $(TEST_SUBSET),,touch $(TEST_STAMP))
+
+$(TEST_STAMP):
+	$(MAKE) test
+
+# merged line and branch coverage of rtl/ and the cover points of the test plan
+coverage: $(TEST_STAMP)
+	python3 scripts/coverage.py --results $(BUILD_DIR)/test/results --data $(BUILD_DIR)/test/coverage \
+	  --waivers dv/coverage_waivers.txt --testplan doc/testplan.rst --out $(BUILD_DIR)/coverage
 
 # every swept parameter value at the top level, one testbench build per entry of SWEEP_ALL
 .PHONY: sweep
