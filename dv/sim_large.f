@@ -12,4 +12,5 @@ dv/macros/fakeregfile_128x64.sv
 dv/tb/tb_l2_model.sv
 dv/tb/tb_coalescer.sv
 dv/tb/tb_ref_model.sv
+dv/tb/tb_cover.sv
 dv/tb/tb_top.sv

@@ -207,6 +207,15 @@ module tb_top
       .l2_errors_i(l2_errors)
   );
 
+  tb_cover #(
+      .Waves (Waves),
+      .Mshrs (Mshrs),
+      .EpochW(EpochW)
+  ) u_cover (
+      .clk_i (clk),
+      .rst_ni(rst_n)
+  );
+
   // register port idle
   initial begin
     apb_psel = 1'b0;

@@ -1,0 +1,322 @@
+Test plan
+=========
+
+The block is verified by self-checking simulation in Verilator. The top-level testbench drives the
+front side from a coalescer model, answers the link from an L2 model with golden memory, random
+latency, out-of-order responses and credit backpressure, and checks every response and completion
+against the transaction-level reference model. Unit testbenches cover the RAM wrappers, the FIFO,
+the response buffer and the atomic unit on their own. Every test runs on the large and the small
+build, and the sweep builds of ``make test`` repeat the epoch and random tests at other epoch
+widths, way counts, MSHR counts and wave counts.
+
+Coverage is measured on every test of ``make test``. The coverage goals are:
+
+* at least 90% of the source lines of ``rtl/``,
+* at least 90% of the branches of ``rtl/``,
+* every cover point below hit at least once.
+
+Running coverage
+----------------
+
+Every testbench of ``make test`` is built with ``--coverage-line --coverage-user``, and every test
+writes its own coverage data file to ``build/test/coverage``. ``make coverage`` runs ``make test``
+first unless a complete run of the default test lists is already in ``build/test``. It then merges
+the data files of the unit, top-level and sweep builds with ``verilator_coverage`` and writes to
+``build/coverage``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - File
+     - Contents
+   * - ``report.txt``
+     - line and branch figures, the count of every cover point, and every error
+   * - ``holes.txt``
+     - every branch and source line of ``rtl/`` with a zero count
+   * - ``merged.dat``
+     - the merged coverage data
+   * - ``annotated/``
+     - the sources annotated by ``verilator_coverage``
+
+The target fails when lines or branches are below 90%, when a cover point has a zero count or is
+missing from the data, when a test that passed left no data file, when a waiver matches nothing,
+or when a line of the merged data cannot be parsed. A test that failed writes no data file (the
+simulator leaves on ``$fatal`` before it writes one), so its coverage is not counted, and it is
+named in the output.
+
+Counting lines and branches
+---------------------------
+
+Only points in files under ``rtl/`` are counted. Points of one source location in several
+instances or builds are added together.
+
+Verilator writes two kinds of points for ``--coverage-line``. A ``line`` point stands for a block
+of statements and lists the source lines of that block. A ``branch`` point stands for one arm of an
+``if`` (``if`` or ``else``, an ``else`` arm is written even when the source has none) or of a
+conditional operator (``cond_then`` or ``cond_else``). Each item of a ``case`` statement, default
+included, is written as a ``line`` point with the comment ``case``.
+
+* A source line is counted once. It is hit when any line or branch point that lists it has a
+  nonzero count.
+* The branches are the ``branch`` points and the ``case`` items. Each is hit when its count is
+  nonzero.
+
+Code in a ``generate`` branch that no build elaborates has no points, so it counts neither way.
+
+Waivers
+-------
+
+Points that no legal test can reach are listed in ``dv/coverage_waivers.txt``, one a line, as
+``file:line`` or ``file:line:comment`` followed by the reason. A waiver takes every point of that
+source line (or only the arm named by the comment) out of both counts. Logic is never waived only
+because no test reaches it yet.
+
+Cover points
+------------
+
+The cover points sit in the testbench module ``tb_cover``, which is instantiated in ``tb_top`` and
+reads internal signals by hierarchical reference, except the two of the response buffer that only
+its unit testbench can reach. Their counts are read from the merged coverage data, because
+``get_coverage()`` returns 0 in Verilator.
+
+Operations by scope and outcome
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The covergroup ``cg_access`` is sampled at stage C on every legal front-side operation. The outcome
+of a load is a hit, a merge into an open MSHR, or a miss that allocates one. A store hits when it
+updates a resident line, merges when it joins an open write-combining entry, and otherwise misses.
+An atomic runs in place, merges into an open combining entry, or misses (it opens an entry or goes
+to L2 as a returning atomic). Acquires and releases have no outcome. A system-scope load never hits
+or merges, and only workgroup atomics run in place, so those bins do not exist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Cover point
+     - Case
+   * - ``cg_access.access.load_wg_hit``
+     - workgroup load hits
+   * - ``cg_access.access.load_wg_miss``
+     - workgroup load allocates an MSHR
+   * - ``cg_access.access.load_wg_merge``
+     - workgroup load merges into an MSHR
+   * - ``cg_access.access.load_dev_hit``
+     - device load hits
+   * - ``cg_access.access.load_dev_miss``
+     - device load allocates an MSHR
+   * - ``cg_access.access.load_dev_merge``
+     - device load merges into an MSHR
+   * - ``cg_access.access.load_sys_miss``
+     - system load allocates a closed MSHR
+   * - ``cg_access.access.store_wg_hit``
+     - workgroup store updates a resident line
+   * - ``cg_access.access.store_wg_miss``
+     - workgroup store opens an entry, line not resident
+   * - ``cg_access.access.store_wg_merge``
+     - workgroup store joins an open entry
+   * - ``cg_access.access.store_dev_hit``
+     - device store updates a resident line
+   * - ``cg_access.access.store_dev_miss``
+     - device store opens an entry, line not resident
+   * - ``cg_access.access.store_dev_merge``
+     - device store joins an open entry
+   * - ``cg_access.access.store_sys_hit``
+     - system store updates a resident line
+   * - ``cg_access.access.store_sys_miss``
+     - system store opens an entry, line not resident
+   * - ``cg_access.access.store_sys_merge``
+     - system store joins an open entry
+   * - ``cg_access.access.atomic_wg_inplace``
+     - workgroup atomic runs in the in-place ALU
+   * - ``cg_access.access.atomic_wg_miss``
+     - workgroup atomic misses and opens an entry or goes to L2
+   * - ``cg_access.access.atomic_wg_merge``
+     - workgroup atomic misses and merges into an open entry
+   * - ``cg_access.access.atomic_dev_miss``
+     - device atomic opens an entry or goes to L2
+   * - ``cg_access.access.atomic_dev_merge``
+     - device reduction merges into an open entry
+   * - ``cg_access.access.atomic_sys_miss``
+     - system atomic opens an entry or goes to L2
+   * - ``cg_access.access.atomic_sys_merge``
+     - system reduction merges into an open entry
+   * - ``cg_access.access.acquire_wg``
+     - workgroup acquire
+   * - ``cg_access.access.acquire_dev``
+     - device acquire
+   * - ``cg_access.access.acquire_sys``
+     - system acquire
+   * - ``cg_access.access.release_wg``
+     - workgroup release
+   * - ``cg_access.access.release_dev``
+     - device release
+   * - ``cg_access.access.release_sys``
+     - system release
+
+Errors
+~~~~~~
+
+Every error cause that the block raises is covered. ``ERR_UNSUPPORTED`` is never raised. A beat
+beyond the credits cannot come from a legal L2, so ``ERR_LINK_CREDIT`` is covered in the unit
+testbench of the response buffer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Cover point
+     - Case
+   * - ``cov_err_bad_op``
+     - illegal request at C with ``ERR_BAD_OP``
+   * - ``cov_err_bad_scope``
+     - illegal request at C with ``ERR_BAD_SCOPE``
+   * - ``cov_err_bad_wave``
+     - illegal request at C with ``ERR_BAD_WAVE``
+   * - ``cov_err_bad_amo``
+     - illegal atomic at C with ``ERR_BAD_AMO``
+   * - ``cov_err_amo_mask``
+     - illegal atomic at C with ``ERR_AMO_MASK``
+   * - ``cov_err_amo_align``
+     - illegal atomic at C with ``ERR_AMO_ALIGN``
+   * - ``cov_err_link_data``
+     - data response with the error flag
+   * - ``cov_err_link_ack``
+     - acknowledgement with the error flag
+   * - ``cov_err_link_tag``
+     - beat with an unknown tag dropped
+   * - ``cov_err_link_credit``
+     - beat beyond the credits (unit testbench)
+
+Combining buffer, releases and epochs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Cover point
+     - Case
+   * - ``cov_cmb_release``
+     - a release closes an open combining entry that holds its wave
+   * - ``cov_cmb_same_wave``
+     - an access to the line by a wave of the entry pushes the entry
+   * - ``cov_cmb_full``
+     - a full buffer closes its oldest open entry
+   * - ``cov_cmb_timeout``
+     - an open entry reaches ``CTRL.cmb_timeout``
+   * - ``cov_rel_defer``
+     - a release waits in ``REL_DEFER``
+   * - ``cov_rel_drain``
+     - a release waits in ``REL_DRAIN``
+   * - ``cov_rel_sys_issued``
+     - a system release waits in ``REL_SYS_ISSUED``
+   * - ``cov_rel_sys_ack``
+     - a system release waits in ``REL_SYS_ACK``
+   * - ``cov_rel_done``
+     - a release waits in ``REL_DONE`` for the lane
+   * - ``cov_rel_sys_deferred``
+     - a system release is deferred behind an earlier release
+   * - ``cov_rel_bad_wave``
+     - a release from a wave slot at or above ``Waves`` completes
+   * - ``cov_sweep_idle``
+     - the sweeper takes an idle slot
+   * - ``cov_sweep_urgent``
+     - the sweeper takes an urgent slot
+   * - ``cov_clamp``
+     - an advance clamps a wave epoch forward
+   * - ``cov_mshr_retire_close``
+     - an advance closes an open MSHR at the retire threshold
+   * - ``cov_epoch_wrap``
+     - the epoch counter wraps around
+
+Link and ports
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Cover point
+     - Case
+   * - ``cov_req_credit_empty``
+     - a request waits with no request credit
+   * - ``cov_wd_credit_empty``
+     - write data wait with no write-data credit
+   * - ``cov_rsp_credit_empty``
+     - the L2 holds no response credit
+   * - ``cov_rsp_backpressure``
+     - a response is held by ``rsp_ready_i``
+   * - ``cov_acq_backpressure``
+     - an acquire completion is held by ``acq_cpl_ready_i``
+   * - ``cov_rel_backpressure``
+     - a release completion is held by ``rel_cpl_ready_i``
+
+Design review cases
+~~~~~~~~~~~~~~~~~~~
+
+Each finding of the design review has a cover point that shows its failing case happened. DR-9 is
+shown by ``cov_err_link_tag`` above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 10 45
+
+   * - Cover point
+     - Row
+     - Case
+   * - ``cov_dr1_write_closes_mshr``
+     - DR-1
+     - a store or atomic meets an open MSHR of its line at C
+   * - ``cov_dr2_merge_on_record``
+     - DR-2
+     - a load merges into the MSHR allocated by the operation just ahead
+   * - ``cov_dr3_wg_release_waits``
+     - DR-3
+     - a workgroup release finds writes of its wave outstanding or a release pending
+   * - ``cov_dr4_wc_data_pending``
+     - DR-4
+     - the write-data channel holds a write-combining entry whose in-place result is pending
+   * - ``cov_dr5_sys_release_drains``
+     - DR-5
+     - a system release waits for the writes of its old phase
+   * - ``cov_dr6_store_pushes_closed``
+     - DR-6
+     - a store meets the closed entry of its line and pushes it
+   * - ``cov_dr7_flip_closes_entry``
+     - DR-7
+     - a deferred phase flip closes an entry that holds its wave
+   * - ``cov_dr8_inval_resident``
+     - DR-8
+     - an invalidate after an error acknowledgement finds the line resident
+   * - ``cov_dr10_acquire_error``
+     - DR-10
+     - an acquire completes with the error flag
+   * - ``cov_dr10_release_error``
+     - DR-10
+     - a release completes with the error flag
+   * - ``cov_dr11_acquire_passes_sweep``
+     - DR-11
+     - an acquire is admitted while the sweeper is urgent
+   * - ``cov_dr12_both_lanes``
+     - DR-12
+     - acquire and release completions are valid in the same cycle
+   * - ``cov_dr13_merge_bypass``
+     - DR-13
+     - a merge takes the accumulated value of the merge just ahead by bypass
+   * - ``cov_sr1_wg_acquire_advance``
+     - SR-1
+     - a workgroup acquire advances the epoch
+   * - ``cov_sr2_load_pushes_pending``
+     - SR-2
+     - a load pushes a combining entry whose data are pending
+   * - ``cov_sr3_tag_bypass``
+     - SR-3
+     - a tag write at C and a read at A meet on one set of way 0
+   * - ``cov_sr4_flip_shared``
+     - SR-4
+     - one deferred flip moves two or more releases of a wave
+   * - ``cov_sr5_overcredit``
+     - SR-5
+     - a beat arrives while the L2 holds no credit (unit testbench)
