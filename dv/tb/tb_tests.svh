@@ -649,6 +649,7 @@ endtask
 `include "tb_tests_epoch.svh"
 `include "tb_tests_regs.svh"
 `include "tb_tests_atomic.svh"
+`include "tb_tests_cover.svh"
 
 initial begin
   rst_n = 1'b1;
@@ -680,6 +681,7 @@ initial begin
       run_epoch_test(test_name, found);
       if (!found) run_regs_test(test_name, found);
       if (!found) run_atomic_test(test_name, found);
+      if (!found) run_cover_test(test_name, found);
       if (!found) begin
         u_ref.fail($sformatf("unknown test %s", test_name));
         $fatal(1, "TEST FAILED");
