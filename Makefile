@@ -21,15 +21,15 @@ include dv/tests.mk
 
 JOBS ?= $(shell nproc)
 
+# Every test build is instrumented, and each test writes its own coverage data file, which
+# make coverage merges. COVERAGE_FLAGS= on the command line builds without instrumentation.
+COVERAGE_FLAGS ?= --coverage-line --coverage-user
+
 # Every variable starts random (--x-initial unique with +verilator+rand+reset+2 at run time).
 # The generated C++ is compiled without optimization: the testbench's inlined tasks make
 # functions so large that an optimizing build takes many times longer than the tests.
 SIM_FLAGS := --binary --timing --assert --timescale 1ns/1ps --x-assign unique \
   --x-initial unique -Wno-fatal -CFLAGS -O0 $(WAIVERS) $(COVERAGE_FLAGS)
-
-# Every test build is instrumented, and each test writes its own coverage data file, which
-# make coverage merges. COVERAGE_FLAGS= on the command line builds without instrumentation.
-COVERAGE_FLAGS ?= --coverage-line --coverage-user
 
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
