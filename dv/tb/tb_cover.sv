@@ -189,7 +189,8 @@ module tb_cover
   cov_rel_done: cover property (@(posedge clk_i) disable iff (!rst_ni) rel_state_seen[4]);
   cov_rel_sys_deferred: cover property (@(posedge clk_i) disable iff (!rst_ni) rel_sys_deferred);
   cov_rel_bad_wave: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      tb_top.rel_cpl_valid && tb_top.rel_cpl_ready && tb_top.rel_cpl.wave >= wave_t'(Waves));
+      tb_top.rel_cpl_valid && tb_top.rel_cpl_ready && Waves < MaxWaves &&
+      32'(tb_top.rel_cpl.wave) >= Waves);
 
   // epoch manager
   logic advance;
