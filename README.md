@@ -91,6 +91,7 @@ make lint test elab
 | `make lint` | Verilator `-Wall` and slang on each build |
 | `make test` | unit testbenches, then every top-level test on both builds, with assertions on |
 | `make elab` | Yosys reads each build and checks for latches, combinational loops, undriven and multiply driven nets |
+| `make coverage` | merges the coverage data of `make test` and checks line, branch and cover point goals (see the test plan) |
 | `make sweep` | the top-level random tests at every swept parameter value |
 | `make model` | runs the Murphi models of the protocol and of the main pipeline under rumur (outside CI) |
 | `make synth` | ASAP7 synthesis of the large build and slow-corner timing before placement (outside CI) |
@@ -147,7 +148,7 @@ the whole target took about 8 minutes on one thread per run.
   path was pipelined missed the 2,222 ps clock by 530 ps, all of it in the return path's output
   choice. That path has since been pipelined, but `make synth` has not been run to completion on
   the current design, which also adds the atomic unit. Cell count of that run was about 379,000.
-- `make pnr`, coverage and formal targets do not exist yet.
+- `make pnr` does not exist yet.
 - The mutant table `dv/mutants.tsv` is drawn, but `make mutants` is not part of CI. A run on the
   design before the atomic unit was merged left M017 (a reset value in the return path) and M026
   (a sweeper debt compare) surviving, beyond the two waived equivalent mutants in
