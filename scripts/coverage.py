@@ -73,6 +73,10 @@ for text in merged.read_text().splitlines():
         point_lines[ident] = [(key["f"], n) for span in spans
                               for n in range(int(span.split("-")[0]), int(span.split("-")[-1]) + 1)]
 errors += [f"waiver matches no point: {w}" for w, used in waivers.items() if not used]
+measured = {ident[1] for ident in points}
+for source in sorted(pathlib.Path("rtl").rglob("*.sv")):
+    if re.search(r"^module ", source.read_text(), re.M) and str(source) not in measured:
+        errors.append(f"no coverage points from {source}")
 
 # a source line is hit when any point that covers it is hit
 lines = defaultdict(int)
