@@ -320,3 +320,55 @@ shown by ``cov_err_link_tag`` above.
    * - ``cov_sr5_overcredit``
      - SR-5
      - a beat arrives while the L2 holds no credit (unit testbench)
+
+Coverage tests
+--------------
+
+These top-level tests exist to reach cover points that the functional tests leave alone. They
+run on both builds and check every result against the reference model like any other test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Traffic
+   * - ``cover_scopes``
+     - random loads, stores, atomics, acquires and releases of every scope on a pool of lines that
+       mostly hit
+   * - ``cover_credits``
+     - misses and stores to fresh lines while the L2 returns request and write-data credits late
+   * - ``cover_full``
+     - one wave fills the combining buffer and another the write-combining buffer with open
+       entries, then a reduction outlives a short combining timeout
+   * - ``cover_releases``
+     - stores and chains of four releases of one wave behind a slow L2, with system releases
+       deferred behind device ones
+   * - ``cover_retire``
+     - one fill held back while another wave drives more than the retire threshold of advances
+
+Status
+------
+
+The instrumentation cost was measured on two unit testbenches, each built and run once with and
+once without the coverage options on a shared, heavily loaded machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Build, user CPU
+     - Run, user CPU
+   * - ``tb_al1_atomic``
+     - 95.4 s without, 118.1 s with (+24%)
+     - 9.7 s without, 10.9 s with (+12%)
+   * - ``tb_al1_rsp_buf``
+     - 121.8 s without, 152.6 s with (+25%)
+     - 3.7 s without, 4.1 s with (+10%)
+
+With the four unit testbenches alone, ``scripts/coverage.py`` took 1.3 s, and it reported 99.0%
+of the lines and 98.9% of the branches of the files those testbenches reach, with both unit cover
+points hit. A complete ``make coverage`` with the top-level and sweep builds has not been run, so
+the line and branch figures of the whole design, the counts of the ``tb_cover`` points and the
+results of the coverage tests are not known yet. The coverage tests and ``tb_cover`` pass
+Verilator's lint in the small build but have not been simulated.
