@@ -149,6 +149,9 @@ the whole target took about 8 minutes on one thread per run.
   choice. That path has since been pipelined, but `make synth` has not been run to completion on
   the current design, which also adds the atomic unit. Cell count of that run was about 379,000.
 - `make pnr` does not exist yet.
+- `make coverage` has not been run to completion. Line and branch coverage of the whole design
+  and the counts of the test plan's cover points are not known, and the coverage tests
+  (`dv/tests_cover.mk`) have not been simulated.
 - The mutant table `dv/mutants.tsv` is drawn, but `make mutants` is not part of CI. A run on the
   design before the atomic unit was merged left M017 (a reset value in the return path) and M026
   (a sweeper debt compare) surviving, beyond the two waived equivalent mutants in
