@@ -371,4 +371,4 @@ of the lines and 98.9% of the branches of the files those testbenches reach, wit
 points hit. A complete ``make coverage`` with the top-level and sweep builds has not been run, so
 the line and branch figures of the whole design, the counts of the ``tb_cover`` points and the
 results of the coverage tests are not known yet. The coverage tests and ``tb_cover`` pass
-Verilator's lint in the small build but have not been simulated.
+Verilator's lint in both builds but have not been simulated.
