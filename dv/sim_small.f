@@ -13,4 +13,5 @@ dv/tb/tb_l2_model.sv
 dv/tb/tb_coalescer.sv
 dv/tb/tb_ref_model.sv
 dv/tb/tb_epoch_monitor.sv
+dv/tb/tb_cover.sv
 dv/tb/tb_top.sv

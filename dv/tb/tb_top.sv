@@ -224,6 +224,15 @@ module tb_top
       .c_way_epoch_i(u_dut.u_tag_pipe.c_epoch)
   );
 
+  tb_cover #(
+      .Waves (Waves),
+      .Mshrs (Mshrs),
+      .EpochW(EpochW)
+  ) u_cover (
+      .clk_i (clk),
+      .rst_ni(rst_n)
+  );
+
   // register port idle
   initial begin
     apb_psel = 1'b0;
