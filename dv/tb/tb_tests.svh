@@ -1,6 +1,8 @@
 // tests of tb_top, included in its body
 
 string test_name;
+bit test_go = 1'b0;
+bit test_known = 1'b0;
 int unsigned seed;
 int unsigned store_count = 0;
 int unsigned fresh_count = 0;
@@ -669,6 +671,36 @@ task automatic test_acquire_latency();
   figure("acquire_latency_max_cycles", real'(u_ref.acq_max_latency), 4.0, 1);
 endtask
 
+// Each test runs in a process of its own, started once reset is done. Dispatching every test
+// from one process would inline all of them into one function, which the C++ compiler builds
+// slowly and in many gigabytes.
+`define TB_TEST(name, call) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == name) begin \
+      test_known = 1'b1; \
+      call; \
+      finish_test(); \
+    end \
+  end
+
+`TB_TEST("smoke", test_smoke())
+`TB_TEST("random_mix", test_random_mix(0))
+`TB_TEST("random_mix_wide", test_random_mix(1))
+`TB_TEST("dr1_store_fill", test_dr1())
+`TB_TEST("dr2_pairs", test_dr2())
+`TB_TEST("dr3_release", test_dr3())
+`TB_TEST("dr10_illegal", test_dr10())
+`TB_TEST("leader_wave", test_leader_wave())
+`TB_TEST("evict_race", test_evict_race())
+`TB_TEST("evict_race_timed", test_evict_race_timed())
+`TB_TEST("rel_lane_stall", test_rel_lane_stall())
+`TB_TEST("sys_release_order", test_sys_release_order())
+`TB_TEST("overcredit", test_overcredit())
+`TB_TEST("stream_miss", test_stream_miss())
+`TB_TEST("hit_stream", test_hit_stream())
+`TB_TEST("acquire_latency", test_acquire_latency())
+
 `include "tb_tests_epoch.svh"
 `include "tb_tests_regs.svh"
 `include "tb_tests_atomic.svh"
@@ -682,34 +714,11 @@ initial begin
   foreach (acq_pushed[w]) acq_pushed[w] = 0;
   $display("test %s seed %0d build %s", test_name, seed, Large ? "large" : "small");
   do_reset();
-  case (test_name)
-    "smoke": test_smoke();
-    "random_mix": test_random_mix(0);
-    "random_mix_wide": test_random_mix(1);
-    "dr1_store_fill": test_dr1();
-    "dr2_pairs": test_dr2();
-    "dr3_release": test_dr3();
-    "dr10_illegal": test_dr10();
-    "leader_wave": test_leader_wave();
-    "evict_race": test_evict_race();
-    "evict_race_timed": test_evict_race_timed();
-    "rel_lane_stall": test_rel_lane_stall();
-    "sys_release_order": test_sys_release_order();
-    "overcredit": test_overcredit();
-    "stream_miss": test_stream_miss();
-    "hit_stream": test_hit_stream();
-    "acquire_latency": test_acquire_latency();
-    default: begin
-      bit found;
-      run_epoch_test(test_name, found);
-      if (!found) run_regs_test(test_name, found);
-      if (!found) run_atomic_test(test_name, found);
-      if (!found) run_cover_test(test_name, found);
-      if (!found) begin
-        u_ref.fail($sformatf("unknown test %s", test_name));
-        $fatal(1, "TEST FAILED");
-      end
-    end
-  endcase
-  finish_test();
+  test_go = 1'b1;
+
+  @(posedge clk);
+  if (!test_known) begin
+    u_ref.fail($sformatf("unknown test %s", test_name));
+    $fatal(1, "TEST FAILED");
+  end
 end

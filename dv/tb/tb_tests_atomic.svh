@@ -1046,24 +1046,18 @@ task automatic test_atomic_reset();
   drain_all();
 endtask
 
-task automatic run_atomic_test(string name, output bit found);
-  found = 1'b1;
-  case (name)
-    "atomic_hot_counter": test_atomic_hot_counter(1'b0);
-    "atomic_hot_release": test_atomic_hot_counter(1'b1);
-    "atomic_hot_counter_remote": test_atomic_hot_counter(1'b0, 1'b1);
-    "atomic_random_remote": test_atomic_random_remote();
-    "atomic_ret_error": test_atomic_ret_error();
-    "atomic_ack_error": test_atomic_ack_error();
-    "atomic_reset": test_atomic_reset();
-    "atomic_load_pending": test_atomic_load_pending();
-    "atomic_dr1_fill": test_atomic_dr1();
-    "atomic_dr4_release": test_atomic_dr4();
-    "atomic_store_reduce": test_atomic_store_reduce();
-    "atomic_dr13_drain": test_atomic_dr13();
-    "atomic_return": test_atomic_return();
-    "atomic_illegal": test_atomic_illegal();
-    "atomic_random": test_atomic_random();
-    default: found = 1'b0;
-  endcase
-endtask
+`TB_TEST("atomic_hot_counter", test_atomic_hot_counter(1'b0))
+`TB_TEST("atomic_hot_release", test_atomic_hot_counter(1'b1))
+`TB_TEST("atomic_hot_counter_remote", test_atomic_hot_counter(1'b0, 1'b1))
+`TB_TEST("atomic_random_remote", test_atomic_random_remote())
+`TB_TEST("atomic_ret_error", test_atomic_ret_error())
+`TB_TEST("atomic_ack_error", test_atomic_ack_error())
+`TB_TEST("atomic_reset", test_atomic_reset())
+`TB_TEST("atomic_load_pending", test_atomic_load_pending())
+`TB_TEST("atomic_dr1_fill", test_atomic_dr1())
+`TB_TEST("atomic_dr4_release", test_atomic_dr4())
+`TB_TEST("atomic_store_reduce", test_atomic_store_reduce())
+`TB_TEST("atomic_dr13_drain", test_atomic_dr13())
+`TB_TEST("atomic_return", test_atomic_return())
+`TB_TEST("atomic_illegal", test_atomic_illegal())
+`TB_TEST("atomic_random", test_atomic_random())

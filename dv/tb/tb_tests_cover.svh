@@ -107,14 +107,8 @@ task automatic test_cover_retire();
   wait_quiet();
 endtask
 
-task automatic run_cover_test(string name, output bit found);
-  found = 1'b1;
-  case (name)
-    "cover_scopes": test_cover_scopes();
-    "cover_credits": test_cover_credits();
-    "cover_full": test_cover_full();
-    "cover_releases": test_cover_releases();
-    "cover_retire": test_cover_retire();
-    default: found = 1'b0;
-  endcase
-endtask
+`TB_TEST("cover_scopes", test_cover_scopes())
+`TB_TEST("cover_credits", test_cover_credits())
+`TB_TEST("cover_full", test_cover_full())
+`TB_TEST("cover_releases", test_cover_releases())
+`TB_TEST("cover_retire", test_cover_retire())

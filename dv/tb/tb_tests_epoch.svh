@@ -454,20 +454,14 @@ task automatic test_epoch_window();
   figure("epoch_window_acquire_latency_max_cycles", real'(u_ref.acq_max_latency), 4.0, 1);
 endtask
 
-task automatic run_epoch_test(string name, output bit found);
-  found = 1'b1;
-  case (name)
-    "remote_flag": test_remote_flag();
-    "fill_before_acquire": epoch_fill_race(1);
-    "secondary_newer": epoch_fill_race(0);
-    "epoch_wrap": test_epoch_wrap();
-    "dr5_sys_release": test_dr5_sys_release();
-    "dr7_release_pair": test_dr7_release_pair();
-    "dr11_acquire_miss": test_dr11_acquire_miss();
-    "dr12_release_burst": test_dr12_release_burst();
-    "sweep_slots": test_sweep_slots();
-    "epoch_random": test_epoch_random();
-    "epoch_window": test_epoch_window();
-    default: found = 1'b0;
-  endcase
-endtask
+`TB_TEST("remote_flag", test_remote_flag())
+`TB_TEST("fill_before_acquire", epoch_fill_race(1))
+`TB_TEST("secondary_newer", epoch_fill_race(0))
+`TB_TEST("epoch_wrap", test_epoch_wrap())
+`TB_TEST("dr5_sys_release", test_dr5_sys_release())
+`TB_TEST("dr7_release_pair", test_dr7_release_pair())
+`TB_TEST("dr11_acquire_miss", test_dr11_acquire_miss())
+`TB_TEST("dr12_release_burst", test_dr12_release_burst())
+`TB_TEST("sweep_slots", test_sweep_slots())
+`TB_TEST("epoch_random", test_epoch_random())
+`TB_TEST("epoch_window", test_epoch_window())

@@ -301,11 +301,5 @@ task automatic link_check_beyond(int unsigned errors_before);
   end
 endtask
 
-task automatic run_link_test(string name, output bit found);
-  found = 1'b1;
-  case (name)
-    "link_beat_break": link_test_beat_break();
-    "link_ack_storm": link_test_ack_storm();
-    default: found = 1'b0;
-  endcase
-endtask
+`TB_TEST("link_beat_break", link_test_beat_break())
+`TB_TEST("link_ack_storm", link_test_ack_storm())

@@ -901,16 +901,10 @@ task automatic regs_test_reset();
   end
 endtask
 
-task automatic run_regs_test(string name, output bit found);
-  found = 1'b1;
-  case (name)
-    "regs_access": regs_test_access();
-    "regs_counters": regs_test_counters();
-    "regs_illegal": regs_test_illegal();
-    "link_read_error": regs_test_read_error();
-    "link_ack_error": regs_test_ack_error();
-    "link_unknown_tag": regs_test_unknown_tag();
-    "reset_traffic": regs_test_reset();
-    default: run_link_test(name, found);
-  endcase
-endtask
+`TB_TEST("regs_access", regs_test_access())
+`TB_TEST("regs_counters", regs_test_counters())
+`TB_TEST("regs_illegal", regs_test_illegal())
+`TB_TEST("link_read_error", regs_test_read_error())
+`TB_TEST("link_ack_error", regs_test_ack_error())
+`TB_TEST("link_unknown_tag", regs_test_unknown_tag())
+`TB_TEST("reset_traffic", regs_test_reset())
