@@ -3,9 +3,10 @@ Design review
 
 The microarchitecture was reviewed before design work by reviewers who had only the requirements
 and the plan. They worked concrete cases through it and reported only faults they could show with
-a failing case. A second review of the plan added the findings SR-1 to SR-5. The table keeps each
-finding, its severity, the fix now in the design and the test that covers it. A test named here
-fails without its fix unless the row says otherwise.
+a failing case. A second review of the plan added the findings SR-1 to SR-5, and a review of the
+running block added RR-1 to RR-6. The table keeps each finding, its severity, the fix now in the
+design and the test that covers it. A test named here fails without its fix unless the row says
+otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -144,3 +145,58 @@ fails without its fix unless the row says otherwise.
      - No credit is returned for a beat beyond the granted credits.
      - ``tb_al1_rsp_buf`` (unit test). The top-level ``overcredit`` test is a known issue, see
        DR-9.
+   * - RR-1
+     - The L2 sends beat 0 of a read and then an acknowledgement or another response's beat before
+       the next beat. The beat was dropped as an unknown tag, the partial response never
+       completed, and every load waiting on its line hung with its buffer line and credits held.
+     - moderate
+     - The partial response is cut off. It completes at once as an error fill, its credits are
+       returned as its space is freed, ``ERR_LINK_BEAT`` is recorded with its line, and the new
+       beat is handled as if nothing were being assembled.
+     - ``tb_al1_rsp_buf`` cut-off cases (checked to fail with the cut-off removed from a copy),
+       ``link_beat_break``
+   * - RR-2
+     - Every write is acknowledged with an error while stage A is busy. A write tag was freed at
+       its acknowledgement and reused before its invalidate entered the pipe, so more invalidates
+       than write tags could queue, and a lost invalidate leaves bytes in a resident line that the
+       L2 never took.
+     - moderate
+     - A write tag acknowledged with an error is held until its invalidate is admitted at A, so
+       the invalidate queue never holds more entries than there are write tags. Invalidates go
+       ahead of system releases among the store path's operations, to avoid a wait on a held tag.
+     - ``link_ack_storm`` (more error acknowledgements than write tags in flight), assertion
+       ``InvalOverflow``. Not run on the design without the fix.
+   * - RR-3
+     - A remote unit adds to word X while a combining entry holds a local add and a returning
+       atomic to X waits behind it. The reference model computed atomics when they were accepted,
+       so it could not accept any order at the L2, and lost or doubled lane operations were not
+       checked.
+     - moderate
+     - The atomic unit reference states the allowed outcomes. The reference model replays pending
+       atomics in the order the L2 applies them and counts every lane operation.
+     - ``atomic_hot_counter_remote``, ``atomic_random_remote``
+   * - RR-4
+     - A returning atomic gets a data error, or a reduction or written-through workgroup atomic is
+       acknowledged with an error, or the block is reset with combining entries open, pushed and
+       being sent and returning atomics outstanding. None of these cases was tested.
+     - moderate
+     - None needed in the design. Tests added.
+     - ``atomic_ret_error``, ``atomic_ack_error``, ``atomic_reset``
+   * - RR-5
+     - At 4-bit epochs with the most sets, a sweeper that falls behind would let a line age past
+       half the counter range, after which it compares as young and a load hits stale data. No
+       check covered the epochs of resident lines.
+     - serious
+     - None needed in the design (the urgent sweeper holds loads). Added the assertion
+       ``LineEpochInWindow`` at C, a testbench monitor of the counter, every wave epoch, every open
+       MSHR and every line read at C, and the formal proofs ``epoch_window`` and
+       ``epoch_window_line``.
+     - ``epoch_window`` on the large, small and ``wide_e4`` builds. Not run on a copy with the
+       sweeper disabled.
+   * - RR-6
+     - The top-level over-credit test could not create its condition, because the L2 model never
+       sent beyond the credits it was granted.
+     - low
+     - The L2 model can be given credits it was never granted, and the test holds the fill drain
+       back until a beat really arrives with no buffer space.
+     - ``overcredit``

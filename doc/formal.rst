@@ -22,7 +22,7 @@ The RTL carries the same rules as concurrent assertions, which run in every top-
    * - Proof
      - Concurrent assertions
    * - ``link_pool``
-     - ``WriteTagHandedOnce``, ``WriteTagsConserved``, ``ReleaseOfBusyTag``, ``TagFreeTwice``,
+     - ``WriteTagHandedOnce``, ``WriteTagsConserved``, ``DoneOfWaitingTag``, ``TagFreeTwice``,
        ``ReqCreditsBounded``, ``WdCreditsBounded`` (``al1_link``), ``L2CreditsBounded``,
        ``CreditsConserved`` (``al1_rsp_buf``)
    * - ``epoch_window``, ``epoch_window_line``
@@ -35,7 +35,8 @@ The RTL carries the same rules as concurrent assertions, which run in every top-
 
 The link harness models stage C and the L2. Stage C reserves and pushes messages as the outbound
 queue expects them, reads reuse an MSHR index only after its fill was taken, and the atomic unit
-frees the tag of a returning atomic only after its fill was taken. The L2 returns only the
+frees the tag of a returning atomic only after its fill was taken. A write tag acknowledged with
+the error flag stays held until the store path admits its invalidate. The L2 returns only the
 request and write-data credits it owes, sends a response beat only while it holds a response
 credit, answers every outstanding request exactly once, and keeps the beats of one data response
 together. The harness checks the unit against a model of the queue, the tag pools and the three
@@ -74,9 +75,9 @@ admitted at A in the cycle it is offered. System releases are not included.
        credit, a free tag and write-data queue room allow. Write-data beats leave exactly when a
        credit allows, ``LinkBeats`` per message. Request, write-data and response credits stay
        between zero and the grant, and the L1 returns a response credit exactly when it owes one.
-       A legal L2 causes no tag or credit error.
+       A legal L2 causes no tag, beat or credit error and cuts off no response.
      - prove
-     - PASS, 235 s
+     - PASS, 496 s of processor time
    * - ``epoch_window``
      - ``al1_epoch_mgr``
      - 4 sets, 2 waves, 4-bit epochs

@@ -93,6 +93,9 @@ endtask
 task automatic test_cover_retire();
   int unsigned advances = 1 << (EpochW - 2);
   line_addr_t  slow = fresh_line();
+
+  // the slow fill is meant to take longer than the watchdog's usual limit
+  watchdog_limit = advances * 8 + 1200;
   u_l2.set_fixed_latency(advances * 8 + 200);
   void'(send_load(0, slow));
   wait_cycles(10);

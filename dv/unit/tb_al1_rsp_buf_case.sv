@@ -1173,6 +1173,6 @@ module tb_al1_rsp_buf_case
   // beats beyond the credits cannot come from a legal L2, so they are covered here only
   cov_sr5_overcredit: cover property (@(posedge clk_i) disable iff (!rst_n) u_dut.over_credit);
   cov_err_link_credit: cover property (@(posedge clk_i) disable iff (!rst_n)
-      u_dut.err_o.valid && u_dut.err_o.cause == ERR_LINK_CREDIT);
+      u_dut.beat_err_o.valid && u_dut.beat_err_o.cause == ERR_LINK_CREDIT);
 
 endmodule
