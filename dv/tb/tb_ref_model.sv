@@ -573,7 +573,7 @@ module tb_ref_model
   function automatic int pending_index(line_addr_t line, int unsigned b, longint s);
     longint k = key(line, b);
     for (int i = first_pending[k]; i < history[k].size(); i++) begin
-      if (history[k][i].seq == s && history[k][i].kind == VER_ATOMIC) return i;
+      if (history[k][i].seq == s && is_atomic(history[k][i].kind)) return i;
     end
     return -1;
   endfunction
@@ -621,15 +621,18 @@ module tb_ref_model
   endfunction
 
   // L2 applies the line's messages in the order they arrived, so pending device atomics are
-  // replayed in request order whenever something lands or fails ahead of them
-  function automatic void replay_line(line_addr_t line);
+  // replayed in request order whenever something lands or fails ahead of them. Workgroup atomics
+  // are replayed too after a failed reduction or atomic, because that message invalidated the
+  // line, so an in-place atomic behind it runs on a copy filled from L2 after the failure.
+  function automatic void replay_line(line_addr_t line, bit with_workgroup);
     longint order[$];
     bit listed[longint];
     for (int unsigned b = 0; b < LineBytes; b++) begin
       longint k = key(line, b);
       for (int i = first_pending[k]; i < history[k].size(); i++) begin
         version_t v = history[k][i];
-        if (v.kind == VER_ATOMIC && !listed.exists(v.seq)) begin
+        if ((v.kind == VER_ATOMIC || (with_workgroup && v.kind == VER_ATOMIC_WG)) &&
+            !listed.exists(v.seq)) begin
           listed[v.seq] = 1;
           order.push_back(v.seq);
         end
@@ -744,7 +747,7 @@ module tb_ref_model
       history[k].insert(fp, v);
       first_pending[k] = fp + 1;
     end
-    replay_line(line);
+    replay_line(line, 1'b0);
   endfunction
 
   // A REDUCE or ATOMIC performed by L2, matched per element: the message carries a run of the
@@ -824,6 +827,57 @@ module tb_ref_model
     end
   endfunction
 
+  // last pending version of a byte that a write message can carry with this value
+  function automatic int write_match(line_addr_t line, int unsigned b, logic [7:0] value,
+                                     write_msg_t msg, bit have_msg, longint cut);
+    longint k = key(line, b);
+    int unsigned fp = first_pending[k];
+    bit with_atomics = 0;
+    int match = -1;
+    for (int i = fp; i < history[k].size(); i++) with_atomics |= is_atomic(history[k][i].kind);
+    if (fp > 0) with_atomics |= is_atomic(history[k][fp-1].kind);
+    if (with_atomics && have_msg) begin
+      // bytes touched by atomics: only the requests this message can hold
+      for (int i = fp; i < history[k].size(); i++) begin
+        version_t v = history[k][i];
+        if (!fits_message(v, msg) || v.seq > msg.bound || v.seq >= cut) break;
+        if (v.value == value) match = i;
+      end
+    end else begin
+      for (int i = history[k].size() - 1; i >= int'(fp); i--) begin
+        if (history[k][i].seq < cut && history[k][i].value == value) return i;
+      end
+    end
+    return match;
+  endfunction
+
+  // A write message carries a prefix of the line's pending requests. A request that the message
+  // leaves out on one of its bytes is therefore left out on all of them, and so is every later
+  // one. Without this cut a workgroup atomic that left a byte unchanged would be taken by the
+  // write ahead of it on that byte, although it reaches L2 in the reduction or atomic behind.
+  function automatic longint write_cut(line_addr_t line, byte_mask_t mask, line_data_t data,
+                                       write_msg_t msg, bit have_msg);
+    longint cut = have_msg ? msg.bound + 1 : 64'h7fff_ffff_ffff_ffff;
+    bit changed = 1;
+    while (changed) begin
+      changed = 0;
+      for (int unsigned b = 0; b < LineBytes; b++) begin
+        longint k = key(line, b);
+        int next = first_pending[k];
+        if (mask[b]) begin
+          int match = write_match(line, b, byte_of(data, b), msg, have_msg, cut);
+          if (match < 0) continue;
+          next = match + 1;
+        end
+        if (next < history[k].size() && history[k][next].seq < cut) begin
+          cut = history[k][next].seq;
+          changed = 1;
+        end
+      end
+    end
+    return cut;
+  endfunction
+
   // a write performed by L2
   function automatic void l2_write(line_addr_t line, byte_mask_t mask, line_data_t data,
                                    bit remote);
@@ -831,6 +885,7 @@ module tb_ref_model
     bit have_msg = 0;
     link_tag_t tag;
     bit has_tag = 0;
+    longint cut;
     if (!line_known.exists(line)) begin
       fail($sformatf("L2 performed a write to line %h that no request touched", line));
       return;
@@ -852,31 +907,15 @@ module tb_ref_model
       l2_atomic_write(line, mask, data, msg);
       return;
     end
+    cut = have_msg ? write_cut(line, mask, data, msg, 1'b1) : 64'h7fff_ffff_ffff_ffff;
     for (int unsigned b = 0; b < LineBytes; b++) begin
       longint k;
       int unsigned fp;
-      int match = -1;
-      bit with_atomics = 0;
+      int match;
       if (!mask[b]) continue;
       k  = key(line, b);
       fp = first_pending[k];
-      for (int i = fp; i < history[k].size(); i++) with_atomics |= is_atomic(history[k][i].kind);
-      if (fp > 0) with_atomics |= is_atomic(history[k][fp-1].kind);
-      if (with_atomics && have_msg) begin
-        // bytes touched by atomics: only the requests this message can hold
-        for (int i = fp; i < history[k].size(); i++) begin
-          if (!fits_message(history[k][i], msg) || history[k][i].seq > msg.bound) break;
-          if (msg.kind == LINK_ATOMIC && history[k][i].seq != history[k][fp].seq) break;
-          if (history[k][i].value == byte_of(data, b)) match = i;
-        end
-      end else begin
-        for (int i = history[k].size() - 1; i >= int'(fp); i--) begin
-          if (history[k][i].value == byte_of(data, b)) begin
-            match = i;
-            break;
-          end
-        end
-      end
+      match = write_match(line, b, byte_of(data, b), msg, have_msg, cut);
       // an atomic that leaves its word unchanged repeats the value already performed
       if (match < 0 && fp > 0) begin
         version_t last = history[k][fp-1];
@@ -986,6 +1025,35 @@ module tb_ref_model
     end
   endfunction
 
+  // the prefix of the line's pending requests that a failed write message carried
+  function automatic longint failed_write_cut(line_addr_t line, byte_mask_t mask, line_data_t data,
+                                              write_msg_t msg);
+    longint cut = msg.bound + 1;
+    bit changed = 1;
+    while (changed) begin
+      changed = 0;
+      for (int unsigned b = 0; b < LineBytes; b++) begin
+        longint k = key(line, b);
+        int next = first_pending[k];
+        if (mask[b]) begin
+          int match = -1;
+          for (int i = first_pending[k]; i < history[k].size(); i++) begin
+            version_t v = history[k][i];
+            if (!fits_message(v, msg) || v.seq >= cut) break;
+            if (v.value == byte_of(data, b)) match = i;
+          end
+          if (match < 0) continue;
+          next = match + 1;
+        end
+        if (next < history[k].size() && history[k][next].seq < cut) begin
+          cut = history[k][next].seq;
+          changed = 1;
+        end
+      end
+    end
+    return cut;
+  endfunction
+
   // a write that L2 acknowledged with an error, or an atomic it answered with a data error: the
   // pending versions it carried die
   function automatic void l2_write_failed(line_addr_t line, byte_mask_t mask, line_data_t data);
@@ -1009,6 +1077,7 @@ module tb_ref_model
     if (have_msg && msg.kind != LINK_WRITE) begin
       atomic_msg_failed(line, mask, data, msg, died);
     end else begin
+      longint cut = have_msg ? failed_write_cut(line, mask, data, msg) : 64'h7fff_ffff_ffff_ffff;
       for (int unsigned b = 0; b < LineBytes; b++) begin
         longint k;
         int unsigned fp;
@@ -1019,7 +1088,7 @@ module tb_ref_model
         for (int i = fp; i < history[k].size(); i++) begin
           version_t v = history[k][i];
           if (have_msg) begin
-            if (!fits_message(v, msg) || v.seq > msg.bound) break;
+            if (!fits_message(v, msg) || v.seq > msg.bound || v.seq >= cut) break;
           end else if (v.kind != VER_LOCAL) begin
             continue;
           end
@@ -1054,7 +1123,7 @@ module tb_ref_model
       end
       if (has_tag) failed_on_tag[tag].push_back(s);
     end
-    replay_line(line);
+    replay_line(line, have_msg && msg.kind != LINK_WRITE);
   endfunction
 
   // the error acknowledgement reached the L1, which then invalidates the line
