@@ -52,7 +52,8 @@ acquire costs a few cycles whatever the cache size.
 - Byte-mask write combining, stores that update resident lines, per-wave two-phase outstanding
   write counters, deferred releases, and system releases ordered behind their wave's writes.
 - Credit-based L2 link with a tag per request and out-of-order responses. A data response with
-  the error flag returns the error to every waiting load.
+  the error flag returns the error to every waiting load, and a response that is cut off by a beat
+  that does not continue it completes with the error flag, so a faulty L2 never hangs a load.
 - Integer atomics (add, signed and unsigned min and max, and, or, xor, at 32 and 64 bits,
   returning and no-return). Workgroup atomics on a fresh resident line run in an in-place ALU and
   are written through. Device and system no-return atomics merge in a reduction combining buffer
@@ -77,29 +78,40 @@ tests.
 
 ## Building and testing
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, and GNU make. `FLOW_HOME` must
-point to the OpenROAD flow scripts with the ASAP7 platform, because elaboration and synthesis read
-the liberty files of the RAM macros from there. `make model` also needs rumur and a C compiler.
-CI runs `.ci/run`, which calls
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy and GNU make.
+`FLOW_HOME` must point to the OpenROAD flow scripts with the ASAP7 platform, because elaboration
+and synthesis read the liberty files of the RAM macros from there. `make mutants` also needs
+Python 3 and ccache, and `make model` needs rumur and a C compiler. CI runs `.ci/run`, which
+installs the Debian packages that are missing and then runs
 
 ```
-make lint test elab
+make lint test elab formal mutants
 ```
 
-| Target | What it does |
-| --- | --- |
-| `make lint` | Verilator `-Wall` and slang on each build |
-| `make test` | unit testbenches, then every top-level test on both builds, with assertions on |
-| `make elab` | Yosys reads each build and checks for latches, combinational loops, undriven and multiply driven nets |
-| `make coverage` | merges the coverage data of `make test` and checks line, branch and cover point goals (see the test plan) |
-| `make sweep` | the top-level random tests at every swept parameter value |
-| `make model` | runs the Murphi models of the protocol and of the main pipeline under rumur (outside CI) |
-| `make synth` | ASAP7 synthesis of the large build and slow-corner timing before placement (outside CI) |
-| `make mutants` | applies each fault of `dv/mutants.tsv` to a copy and runs its test (outside CI) |
+one target at a time, printing the time each one took. Its last line is the count of `make test`.
+`make coverage` is not in that command yet, because its cover point goal is not met (see the known
+issues).
 
-`make test` takes `SEED=` (default 1), `TEST_TIMEOUT=` in seconds per test, and `JOBS=` for the
-Verilator build. Results go to `build/`. A test listed in `dv/known_failing.txt` still runs and
-prints its failure, marked as a known issue, but does not fail the run.
+| Target | What it does | Time |
+| --- | --- | --- |
+| `make lint` | Verilator `-Wall` and slang on each build | CI_LINT |
+| `make test` | unit testbenches, then every top-level test on both builds and on two swept-parameter builds, with assertions and coverage instrumentation on | CI_TEST |
+| `make elab` | Yosys reads both builds side by side and checks each flattened design for latches, combinational loops and multiply driven nets (undriven nets fail `make lint`) | CI_ELAB |
+| `make formal` | every SymbiYosys proof in `dv/formal` (see the formal proofs reference) | CI_FORMAL |
+| `make mutants` | every fault of `dv/mutants.tsv` against its test, and the eqy proofs of the faults no test can catch | CI_MUTANTS |
+| `make coverage` | merges the coverage data of `make test` and checks the line, branch and cover point goals of the test plan (outside CI) | about 10 s after `make test` |
+| `make sweep` | the top-level random tests at every swept parameter value (outside CI) | |
+| `make model` | the Murphi models of the protocol and of the main pipeline under rumur (outside CI) | about 8 min |
+| `make synth` | ASAP7 synthesis of the large build and slow-corner timing before placement (outside CI) | |
+| `make pnr` | the stock OpenROAD flow for one unit, `PNR_UNIT=<module>` with `PNR_PARAMS="<name> <value> ..."`, to a routed layout and its sign-off checks (outside CI) | |
+| `make gates-reset`, `make gates` | the synthesized netlist of a `make pnr` run from unknown state in Icarus, and one top-level test with that netlist in place of the unit (outside CI) | |
+
+The times are those of one `.ci/run` on an 8-core machine. `make test` takes `SEED=` (default 1),
+`TEST_TIMEOUT=` in seconds per test, `JOBS=` for the Verilator build, and `BUILDS=`,
+`TESTS_LARGE=` and `TESTS_SMALL=` to run part of the list. Results go to `build/`. A test listed in
+`dv/known_failing.txt` still runs and prints its failure, marked as a known issue, but does not
+fail the run. Every test runs in its own process of the testbench, so that the C++ compiler builds
+each one apart.
 
 ## Directory layout
 
@@ -109,14 +121,17 @@ prints its failure, marked as a known issue, but does not fail the run.
 | `rtl/cfg/` | parameter package of each build |
 | `rtl/ram/` | RAM wrappers |
 | `rtl/lint/` | Verilator waivers |
-| `dv/tb/` | top-level testbench, coalescer and L2 models, reference model, tests |
+| `dv/tb/` | top-level testbench, coalescer and L2 models, reference model, epoch window monitor, cover points, tests |
 | `dv/unit/` | unit testbenches |
+| `dv/formal/` | proof harnesses and SymbiYosys files |
+| `dv/eqy/` | equivalence proofs of mutants that no test can catch |
+| `dv/gates/` | gate-level check script |
 | `dv/macros/` | behavioural models of the ASAP7 RAM macros for simulation |
 | `model/` | Murphi models and their run script |
-| `syn/` | ORFS configuration, SDC and timing report scripts |
+| `syn/` | ORFS configuration, SDC and report scripts |
 | `include/` | C register header |
-| `doc/` | interface specification, register reference, microarchitecture, design review |
-| `scripts/` | test runner and mutant script |
+| `doc/` | interface specification, register reference, microarchitecture, atomic unit, design review, test plan, formal proofs, models |
+| `scripts/` | test, coverage, formal and mutant runners |
 
 ## Measured results
 
@@ -129,44 +144,44 @@ in the table.
 | Streaming misses, L2 latency 60 cycles | small | at least 0.80 response data beats per cycle | `make test` (`stream_miss`) | 0.867 |
 | Hitting load stream, 20,000 requests | large | at least 0.95 line accesses per cycle | `make test` (`hit_stream`) | 1.000 |
 | Hitting load stream, 20,000 requests | small | at least 0.47 line accesses per cycle | `make test` (`hit_stream`) | 0.500 |
-| Acquire latency, every scope | large | at most 4 cycles | `make test` (`acquire_latency`, `dr11_acquire_miss`, `dr12_release_burst`) | 3 |
-| Acquire latency, every scope | small | at most 4 cycles | `make test` (`acquire_latency`, `dr11_acquire_miss`, `dr12_release_burst`) | 3 |
-| Acquire latency, 64 KB 2-way at 4-bit epochs | large | at most 4 cycles | `make test` (`wide_e4/dr11_acquire_miss`) | 3 |
+| Acquire latency, every scope | large | at most 4 cycles | `make test` (`acquire_latency`, `dr11_acquire_miss`, `dr12_release_burst`, `epoch_window`) | 3 |
+| Acquire latency, every scope | small | at most 4 cycles | `make test` (`acquire_latency`, `dr11_acquire_miss`, `dr12_release_burst`, `epoch_window`) | 3 |
+| Acquire latency, 64 KB 2-way at 4-bit epochs | large | at most 4 cycles | `make test` (`wide_e4/dr11_acquire_miss`, `wide_e4/epoch_window`) | 3 |
 | Sweeper tag slots, 12-bit epochs, an acquire every 100 cycles | large | under 1% | `make test` (`sweep_slots`) | 0.060% |
 | Hot counter, 32 waves of device adds to one line | large | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter`) | 180.6 |
 | Hot counter, 8 waves of device adds to one line | small | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter`) | 177.5 |
 
-`make model` checks six model configurations. Each finishes within 300 s of processor time, and
-the whole target took about 8 minutes on one thread per run.
+`make formal` proves eight properties at small sizes, listed in the formal proofs reference, with
+six unbounded proofs and two bounded ones (`epoch_window_line` at depth 32, `epoch_release` at
+depth 20). `make model` checks six model configurations. Each finishes within 300 s of processor
+time.
+
+### Mutants
+
+`dv/mutants.tsv` holds one-line faults planted on purpose, as deliberate test bugs. Each was drawn
+with `shuf` from the lines of the units, half of them in control logic, and its fault was picked
+from a fixed list of operators. `make mutants` copies the repository to `build/mutants` and
+rewrites the line of every row there so that `+mutant=<id>` selects its fault at run time, so each
+testbench is built once. A row whose line cannot be rewritten that way gets a copy of its own.
+Every test first runs without a fault and must pass, and then each row runs its own test with its
+fault. A row is killed when its test fails, by a check, an assertion or the cycle watchdog. A
+build error, a wall-clock time-out, a row whose text is no longer found near its line, or a
+survivor that has neither a passing eqy proof in `dv/eqy` nor one of the two waivers in
+`dv/mutants_waived.txt` fails the target.
+
+| Outcome | Rows |
+| --- | --- |
+| killed | 26 |
+| survived, proved equivalent with eqy | M005 (reset value of the assembly error flag, response buffer at 4 MSHRs, 4 write tags and 2 response lines, proved from reset), M026 (sweeper debt compare, epoch manager at the small build's sizes) |
+| survived, waived | M017, M028 (reasoned from the code, not proved, see `dv/mutants_waived.txt`) |
+
+Every row ran at seed 1 in `make mutants`. M030 left the table because its line is gone, and M033
+was drawn in its place.
+
+### Coverage
+
+COVERAGE_TEXT
 
 ## Known issues
 
-- `overcredit` (both builds) fails. No legal L2 can send a response beat beyond the credits the
-  L1 has granted, because credits that an L2 holds back still count as granted, so the test never
-  creates its condition. The rule is checked by the unit test `tb_al1_rsp_buf` instead.
-- Timing at 450 MHz is not signed off. A synthesis of the large build taken before the return
-  path was pipelined missed the 2,222 ps clock by 530 ps, all of it in the return path's output
-  choice. That path has since been pipelined, but `make synth` has not been run to completion on
-  the current design, which also adds the atomic unit. Cell count of that run was about 379,000.
-- `make pnr` does not exist yet.
-- `make coverage` has not been run to completion. Line and branch coverage of the whole design
-  and the counts of the test plan's cover points are not known, and the coverage tests
-  (`dv/tests_cover.mk`) have not been simulated.
-- The mutant table `dv/mutants.tsv` is drawn, but `make mutants` is not part of CI. A run on the
-  design before the atomic unit was merged left M017 (a reset value in the return path) and M026
-  (a sweeper debt compare) surviving, beyond the two waived equivalent mutants in
-  `dv/mutants_waived.txt`, and several rows did not build because that machine ran out of memory.
-- The response buffer keeps one extra line without data for responses that are cut off by a beat
-  that does not continue them. A second cut-off while the fill of the first still waits for stage
-  A keeps its own line, and a response that then starts while every line is taken completes with
-  the error flag, or is dropped and never completes if the extra line is taken as well. Only an
-  L2 that breaks the link protocol twice in quick succession can cause it.
-- The specification leaves open whether a release of a wave reports the data error of one of its
-  returning atomics. The reference model accepts either.
-- The reference model cannot order a remote operation against a pending workgroup atomic, so the
-  tests keep remote units off the lines that workgroup atomics use.
-- CI takes longer than the ten minutes aimed at. On 8 cores `make lint test` took about 11
-  minutes, most of it compiling the four testbench builds, and `make elab` spends about a quarter
-  of an hour in Yosys's check of the flattened large build. The bit-level loop search that elab
-  ran before the atomic unit was merged needs more than 20 GB on the current design and was
-  dropped; loops are found by Yosys's check and by Verilator's lint.
+KNOWN_ISSUES
