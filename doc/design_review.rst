@@ -82,8 +82,7 @@ otherwise.
      - moderate
      - A line that lost a beat completes with the error flag. Credits follow SR-5.
      - ``link_unknown_tag`` and the unit test ``tb_al1_rsp_buf`` (unknown tags, over-credit
-       beats, credit balance). The top-level ``overcredit`` test cannot create the condition with
-       a legal L2 and is listed as a known issue.
+       beats, credit balance). The top-level ``overcredit`` test is a known issue, see RR-6.
    * - DR-10
      - An acquire or release with an illegal scope only sets the error status and never completes.
      - moderate
@@ -109,7 +108,8 @@ otherwise.
      - moderate
      - Per-entry registers, accumulate at E with a bypass.
      - ``atomic_dr13_drain`` (one merge per cycle while an entry drains). The synthesis timing of
-       the combining path: not yet run on the design with the atomic unit.
+       the combining path has no figure yet, because the synthesis of the atomic unit did not
+       finish.
    * - SR-1
      - A leader wave performs a device acquire and a workgroup release, and a second wave performs
        a workgroup acquire and hits a stale line. In the other direction a workgroup release leaves
@@ -144,7 +144,7 @@ otherwise.
      - moderate
      - No credit is returned for a beat beyond the granted credits.
      - ``tb_al1_rsp_buf`` (unit test). The top-level ``overcredit`` test is a known issue, see
-       DR-9.
+       RR-6.
    * - RR-1
      - The L2 sends beat 0 of a read and then an acknowledgement or another response's beat before
        the next beat. The beat was dropped as an unknown tag, the partial response never
@@ -153,8 +153,9 @@ otherwise.
      - The partial response is cut off. It completes at once as an error fill, its credits are
        returned as its space is freed, ``ERR_LINK_BEAT`` is recorded with its line, and the new
        beat is handled as if nothing were being assembled.
-     - ``tb_al1_rsp_buf`` cut-off cases (checked to fail with the cut-off removed from a copy),
-       ``link_beat_break``
+     - ``tb_al1_rsp_buf`` cut-off cases (checked to fail with the cut-off removed from a copy).
+       ``link_beat_break`` fails on both builds and is a known issue, because the load after a
+       cut-off response does not read the L2 again.
    * - RR-2
      - Every write is acknowledged with an error while stage A is busy. A write tag was freed at
        its acknowledgement and reused before its invalidate entered the pipe, so more invalidates
@@ -164,8 +165,9 @@ otherwise.
      - A write tag acknowledged with an error is held until its invalidate is admitted at A, so
        the invalidate queue never holds more entries than there are write tags. Invalidates go
        ahead of system releases among the store path's operations, to avoid a wait on a held tag.
-     - ``link_ack_storm`` (more error acknowledgements than write tags in flight), assertion
-       ``InvalOverflow``. Not run on the design without the fix.
+     - ``link_ack_storm`` (more error acknowledgements than write tags in flight, passes on the
+       large build, a known issue on the small build), assertion ``InvalOverflow``. Not run on the
+       design without the fix.
    * - RR-3
      - A remote unit adds to word X while a combining entry holds a local add and a returning
        atomic to X waits behind it. The reference model computed atomics when they were accepted,
@@ -181,7 +183,9 @@ otherwise.
        being sent and returning atomics outstanding. None of these cases was tested.
      - moderate
      - None needed in the design. Tests added.
-     - ``atomic_ret_error``, ``atomic_ack_error``, ``atomic_reset``
+     - ``atomic_reset``, ``atomic_ack_error`` (passes on the small build), ``atomic_ret_error``.
+       ``atomic_ack_error`` on the large build and ``atomic_ret_error`` on both builds fail and
+       are known issues.
    * - RR-5
      - At 4-bit epochs with the most sets, a sweeper that falls behind would let a line age past
        half the counter range, after which it compares as young and a load hits stale data. No
@@ -199,4 +203,5 @@ otherwise.
      - low
      - The L2 model can be given credits it was never granted, and the test holds the fill drain
        back until a beat really arrives with no buffer space.
-     - ``overcredit``
+     - ``overcredit``, a known issue on both builds (the small build cannot use up the L2's real
+       credits, and the large build sees an error the reference model does not expect)

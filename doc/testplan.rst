@@ -366,9 +366,11 @@ once without the coverage options on a shared, heavily loaded machine.
      - 121.8 s without, 152.6 s with (+25%)
      - 3.7 s without, 4.1 s with (+10%)
 
-With the four unit testbenches alone, ``scripts/coverage.py`` took 1.3 s, and it reported 99.0%
-of the lines and 98.9% of the branches of the files those testbenches reach, with both unit cover
-points hit. A complete ``make coverage`` with the top-level and sweep builds has not been run, so
-the line and branch figures of the whole design, the counts of the ``tb_cover`` points and the
-results of the coverage tests are not known yet. The coverage tests and ``tb_cover`` pass
-Verilator's lint in both builds but have not been simulated.
+With the four unit testbenches alone, ``scripts/coverage.py`` took 1.3 s. One run of the script
+on the data of a full ``make test`` at seed 1, in which 19 tests failed and wrote no data, took
+5 s. Over the tests that passed it counted 98.3% of the lines and 97.8% of the branches of
+``rtl/``, and twelve of the 79 cover points had no count: the workgroup-scope loads and stores
+and the system-scope stores by outcome, the workgroup atomic that merges, ``cov_dr4_wc_data_pending``
+and the two cover points of the response buffer's unit testbench, which did not build in that run.
+The goal of every cover point hit is therefore not met yet, and ``make coverage`` is not part of
+CI.

@@ -94,11 +94,11 @@ issues).
 
 | Target | What it does | Time |
 | --- | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on each build | CI_LINT |
-| `make test` | unit testbenches, then every top-level test on both builds and on two swept-parameter builds, with assertions and coverage instrumentation on | CI_TEST |
-| `make elab` | Yosys reads both builds side by side and checks each flattened design for latches, combinational loops and multiply driven nets (undriven nets fail `make lint`) | CI_ELAB |
-| `make formal` | every SymbiYosys proof in `dv/formal` (see the formal proofs reference) | CI_FORMAL |
-| `make mutants` | every fault of `dv/mutants.tsv` against its test, and the eqy proofs of the faults no test can catch | CI_MUTANTS |
+| `make lint` | Verilator `-Wall` and slang on each build | 28 s |
+| `make test` | unit testbenches, then every top-level test on both builds and on two swept-parameter builds, with assertions and coverage instrumentation on | about 15 min |
+| `make elab` | Yosys reads both builds side by side and checks each flattened design for latches, combinational loops and multiply driven nets (undriven nets fail `make lint`) | about 15 min |
+| `make formal` | every SymbiYosys proof in `dv/formal` (see the formal proofs reference) | about 6 min |
+| `make mutants` | every fault of `dv/mutants.tsv` against its test, and the eqy proofs of the faults no test can catch | about 8 min |
 | `make coverage` | merges the coverage data of `make test` and checks the line, branch and cover point goals of the test plan (outside CI) | about 10 s after `make test` |
 | `make sweep` | the top-level random tests at every swept parameter value (outside CI) | |
 | `make model` | the Murphi models of the protocol and of the main pipeline under rumur (outside CI) | about 8 min |
@@ -106,7 +106,9 @@ issues).
 | `make pnr` | the stock OpenROAD flow for one unit, `PNR_UNIT=<module>` with `PNR_PARAMS="<name> <value> ..."`, to a routed layout and its sign-off checks (outside CI) | |
 | `make gates-reset`, `make gates` | the synthesized netlist of a `make pnr` run from unknown state in Icarus, and one top-level test with that netlist in place of the unit (outside CI) | |
 
-The times are those of one `.ci/run` on an 8-core machine. `make test` takes `SEED=` (default 1),
+The times were measured on an 8-core machine shared with other builds: `make lint` in a run of
+`.ci/run`, `make test`, `make formal` (four proofs at a time) and `make mutants` each on their own,
+and `make elab` in an earlier CI run. A complete `.ci/run` of this command has not been timed. `make test` takes `SEED=` (default 1),
 `TEST_TIMEOUT=` in seconds per test, `JOBS=` for the Verilator build, and `BUILDS=`,
 `TESTS_LARGE=` and `TESTS_SMALL=` to run part of the list. Results go to `build/`. A test listed in
 `dv/known_failing.txt` still runs and prints its failure, marked as a known issue, but does not
@@ -150,6 +152,8 @@ in the table.
 | Sweeper tag slots, 12-bit epochs, an acquire every 100 cycles | large | under 1% | `make test` (`sweep_slots`) | 0.060% |
 | Hot counter, 32 waves of device adds to one line | large | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter`) | 180.6 |
 | Hot counter, 8 waves of device adds to one line | small | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter`) | 177.5 |
+| Hot counter with remote units reducing the same words | large | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter_remote`) | 176.1 |
+| Hot counter with remote units reducing the same words | small | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter_remote`) | 175.9 |
 
 `make formal` proves eight properties at small sizes, listed in the formal proofs reference, with
 six unbounded proofs and two bounded ones (`epoch_window_line` at depth 32, `epoch_release` at
@@ -180,8 +184,70 @@ was drawn in its place.
 
 ### Coverage
 
-COVERAGE_TEXT
+`make coverage` was run once on the data of a full `make test` at seed 1 in which 19 tests
+failed, most of them on faults of the reference model that have since been fixed. A failed test
+writes no coverage data. Over the tests that passed, 1,753 of 1,784 lines (98.3%) and 634 of 648
+branches (97.8%) of `rtl/` were hit, against the goal of 90% of each. Twelve of the 79 cover points
+of the test plan had no count: the workgroup-scope loads and stores and the system-scope stores by
+outcome (cover points of `cover_scopes`, which failed in that run), the workgroup atomic that
+merges, the write-combining data-pending case of design review DR-4, and the two cover points of
+the response buffer's unit testbench, which did not build in that run.
 
 ## Known issues
 
-KNOWN_ISSUES
+- Timing at 450 MHz is not signed off. The best figure of `make synth` for the whole large build
+  is a worst slack of -529.5 ps at 2,222 ps (about 379,000 cells), measured before the return
+  path's output choice was pipelined and before the atomic unit was added, with every failing
+  endpoint in that output choice. On the current design `make synth` has not completed: its one
+  run was stopped by the kernel for memory after 81 minutes on a machine shared with other
+  builds. Before that run the combining buffer's data were an unpacked
+  array, which Yosys took for a 16,384-bit memory that the flow refuses, and they are now a packed
+  array. The synthesis step of `make pnr` at the large build's parameters met 2,222 ps at the slow
+  corner before placement, with 444 ps input and output budgets, for `al1_epoch_mgr` (4,523 cells,
+  +884.9 ps), `al1_tag_pipe` (16,887 cells and 8 macros, +325.3 ps), `al1_mshr` (27,681 cells,
+  +564.2 ps) and `al1_link` (40,635 cells, +943.2 ps). These figures cover paths inside each unit
+  only. The combining accumulate path of design review DR-13 has no figure, because the synthesis
+  of `al1_atomic` did not finish.
+- No layout has completed. `make pnr PNR_UNIT=al1_epoch_mgr` at the large build's parameters
+  (4,936 cells after placement) reached detailed routing and stopped there with 212 violations
+  left in the second router iteration. After clock tree synthesis, with global-route parasitics,
+  its slack was +604.9 ps setup and +1.2 ps hold at WC, and +993.5 ps setup and +13.5 ps hold at
+  BC. `make gates-reset` passes on the synthesized netlists of `al1_epoch_mgr`, `al1_mshr` and
+  `al1_link` (for the link, `link_wd_last_o` is left out because it is registered with the write
+  data and read only with `link_wd_valid_o`). `make gates` has not been run.
+- `make coverage` is not in CI because its cover point goal is not met (see Coverage above).
+- `link_ack_error` on the small build passed before a write tag acknowledged with an error was
+  held until its invalidate, and now fails: a release completes with an error that the reference
+  model does not expect. It is listed in `dv/known_failing.txt` and is the first fault to fix.
+- These tests fail and are listed in `dv/known_failing.txt` with their reasons: `overcredit` on
+  both builds (the large build sees an error the reference model does not expect, and on the
+  small build the test cannot use up the L2's real credits), `link_beat_break` on both builds (the
+  load after a cut-off response does not read the L2 again), `link_ack_storm` on the small build
+  and `atomic_ack_error` on the large build (a release completes with an error the reference
+  model does not expect), and `atomic_ret_error` on both builds. None of these has been traced to
+  the design or to the testbench yet.
+- `make sweep` has not been run to completion. Its builds ran out of memory on a shared machine.
+  The two swept builds of `make test` (`wide_e4` and `small_e16`) pass.
+- The response buffer keeps one extra line without data for responses that are cut off by a beat
+  that does not continue them. A second cut-off while the fill of the first still waits for stage
+  A keeps its own line, and a response that then starts while every line is taken completes with
+  the error flag, or is dropped and never completes if the extra line is taken as well. Only an
+  L2 that breaks the link protocol twice in quick succession can cause it.
+- A load accepted within 16 cycles of a failed write's acknowledgement may return the failed
+  bytes. Under a storm of error acknowledgements the invalidates wait behind fills at stage A, so
+  that bound is not guaranteed.
+- The specification leaves open whether a release of a wave reports the data error of one of its
+  returning atomics. The reference model accepts either.
+- The reference model cannot order a remote operation against a pending workgroup atomic, so the
+  tests keep remote units off the lines that workgroup atomics use.
+- The release completion bound of the formal proof `epoch_release` (9 cycles after the last
+  acknowledgement) holds with the release lane always ready and a deferred phase flip admitted at
+  once, and system releases are left out. No concurrent assertion checks it in simulation.
+- The check of line epochs at stage C and the testbench monitor see a line only when it is read.
+  A line whose age has wrapped a whole counter range reads as young again, so only the formal
+  proof `epoch_window_line` (4 sets, bounded at depth 32) tracks a line's true age.
+- Mutants M017 and M028 are waived by reasoning from the code, not by proof.
+- CI is expected to take more than the half hour aimed at. `make elab` spends most of its time in Yosys's
+  check of the flattened large build, and a check of the hierarchy without flattening was not
+  faster. The bit-level loop search that elab ran before the atomic unit was merged needs more
+  than 20 GB and was dropped, and loops are found by Yosys's check and by Verilator's lint.
