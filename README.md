@@ -217,8 +217,13 @@ the response buffer's unit testbench, which did not build in that run.
   data and read only with `link_wd_valid_o`). `make gates` has not been run.
 - `make coverage` is not in CI because its cover point goal is not met (see Coverage above).
 - `link_ack_error` on the small build passed before a write tag acknowledged with an error was
-  held until its invalidate, and now fails: a release completes with an error that the reference
-  model does not expect. It is listed in `dv/known_failing.txt` and is the first fault to fix.
+  held until its invalidate, and now fails, because the changed timing exposes a fault of the write
+  tracking. It keeps one error bit per wave and phase, and a release reports only the bit of its
+  own phase. When an error of the newer phase arrives just before an older release completes, that
+  release reports it (correctly, as the first release to complete after it), but the bit of the
+  newer phase stays set and a later release reports the same error again. The fix is one error bit
+  per wave, cleared by the release that reports it. It is listed in `dv/known_failing.txt` and is
+  the first fault to fix. `link_ack_storm` on the small build likely fails on the same fault.
 - These tests fail and are listed in `dv/known_failing.txt` with their reasons: `overcredit` on
   both builds (the large build sees an error the reference model does not expect, and on the
   small build the test cannot use up the L2's real credits), `link_beat_break` on both builds (the
