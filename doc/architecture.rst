@@ -432,12 +432,12 @@ message order is therefore the pipe order.
 Phases and counters
 ~~~~~~~~~~~~~~~~~~~
 
-Each wave has a phase bit and one outstanding-write counter and one error bit per phase. A wave
+Each wave has a phase bit, one outstanding-write counter per phase and one error bit. A wave
 is counted once per entry, in its phase at the time it first joins the entry. When the write
 request is sent, the entry's wave mask and phase vector are written into a tracking table indexed
 by write tag. An acknowledgement reads the table a cycle later and decrements the counter of each
-listed wave in its recorded phase. An acknowledgement with the error flag also sets those phases'
-error bits and queues the line for an invalidate operation, because a resident
+listed wave in its recorded phase. An acknowledgement with the error flag also sets the error bit
+of each listed wave and queues the line for an invalidate operation, because a resident
 copy may hold bytes that the L2 never took. The queue entry also carries the write tag, which
 the link keeps out of the free pool until the invalidate is admitted at A. The queue has one entry
 per write tag, so it cannot overflow, however many error acknowledgements arrive while stage A is
@@ -478,8 +478,11 @@ writes issued before it.
 
 A system release drains its old phase first. It then requests a system release operation, which
 pushes the system release message at C, and it completes on that message's acknowledgement. A
-release completes with the error flag when its old phase saw an error acknowledgement or its system
-message was acknowledged with an error. An illegal release is done at once with the error flag, and
+release completes with the error flag when its system message was acknowledged with an error, or
+when its wave's error bit is set as its completion
+moves to the release lane. That completion clears the bit, so each error acknowledgement is
+reported once, by the next legal release of the wave to complete, whatever the phase of the write.
+An illegal release is done at once with the error flag, and
 a release from a wave slot at or above ``Waves`` completes through a separate FIFO with the error
 flag.
 

@@ -77,6 +77,7 @@ module al1_wr_track
     logic       valid;
     rel_state_e state;
     logic       sys;
+    logic       illegal;
     logic       error;
     logic       old_phase;
   } rel_entry_t;
@@ -131,8 +132,8 @@ module al1_wr_track
   logic       [              CountW-1:0] count_q            [Waves] [            2];
   logic       [              CountW-1:0] count_d            [Waves] [            2];
   logic       [               Waves-1:0] count_zero         [    2];
-  logic       [                     1:0] err_q              [Waves];
-  logic       [                     1:0] err_d              [Waves];
+  logic       [               Waves-1:0] err_q;
+  logic       [               Waves-1:0] err_d;
   logic       [               Waves-1:0] flip;
   logic       [               Waves-1:0] relflip_busy_q;
   logic       [                OccW-1:0] occ_q              [Waves];
@@ -150,6 +151,7 @@ module al1_wr_track
   logic       [               Waves-1:0] relflip_admit;
   logic       [               Waves-1:0] sysrel_admit;
   logic       [               Waves-1:0] pop;
+  logic       [               Waves-1:0] report;
 
   // acknowledgement stage
   track_rec_t                            sent_rec;
@@ -270,7 +272,6 @@ module al1_wr_track
             if (count_zero[work.old_phase][w]) begin
               if (!work.sys) begin
                 work.state = REL_DONE;
-                work.error = work.error | err_q[w][work.old_phase];
               end else if (sysrel_admit[w]) begin
                 work.state = REL_SYS_ISSUED;
               end
@@ -282,7 +283,7 @@ module al1_wr_track
           REL_SYS_ACK: begin
             if (ack_sysrel && ack_rec.waves[w]) begin
               work.state = REL_DONE;
-              work.error = work.error | ack_error_q | err_q[w][work.old_phase];
+              work.error = work.error | ack_error_q;
             end
           end
           default: ;
@@ -305,16 +306,15 @@ module al1_wr_track
       fresh.valid = 1'b1;
       fresh.sys = c_op_i.scope == SCOPE_SYS;
       fresh.old_phase = phase_q[w];
-      fresh.error = 1'b0;
+      fresh.illegal = c_op_i.illegal;
+      fresh.error = c_op_i.illegal;
       if (c_op_i.illegal) begin
         fresh.state = REL_DONE;
         fresh.sys   = 1'b0;
-        fresh.error = 1'b1;
       end else if (pending[w]) begin
         fresh.state = REL_DEFER;
       end else if (!fresh.sys && count_zero[phase_q[w]][w]) begin
         fresh.state = REL_DONE;
-        fresh.error = err_q[w][phase_q[w]];
       end else begin
         fresh.state = REL_DRAIN;
       end
@@ -332,17 +332,19 @@ module al1_wr_track
       flip[w] = c_wave_hit[w] && ((c_release_legal && !pending[w]) || c_relflip);
       phase_d[w] = phase_q[w] ^ flip[w];
 
-      // outstanding counters and write errors per phase
+      // outstanding counters per phase
       for (int unsigned p = 0; p < 2; p++) begin
         logic inc;
         logic dec;
-        logic failed;
         inc = c_join_i && c_wave_hit[w] && phase_q[w] == p[0];
         dec = ack_write && ack_rec.waves[w] && ack_rec.phases[w] == p[0];
-        failed = dec && ack_error_q;
         count_d[w][p] = count_q[w][p] + CountW'(inc) - CountW'(dec);
-        err_d[w][p] = (err_q[w][p] && !(flip[w] && phase_q[w] != p[0])) || failed;
       end
+
+      // A write error goes to the next legal release of the wave to leave on the lane, whatever
+      // its phase. Tying it to the phase reported an error that an older release had already
+      // carried a second time.
+      err_d[w] = (err_q[w] && !report[w]) || (ack_write && ack_error_q && ack_rec.waves[w]);
 
       // reservations, released when the completion is accepted
       occ_d[w] = occ_q[w] + OccW'(a_rel_take_i && a_rel_wave_i == wave_t'(w))
@@ -354,19 +356,19 @@ module al1_wr_track
     if (!rst_ni) begin
       phase_q <= '0;
       relflip_busy_q <= '0;
+      err_q <= '0;
       for (int unsigned w = 0; w < Waves; w++) begin
         count_q[w][0] <= '0;
         count_q[w][1] <= '0;
-        err_q[w] <= '0;
         occ_q[w] <= '0;
         for (int unsigned i = 0; i < RelQueueDepth; i++) rel_q[w][i] <= '0;
       end
     end else begin
       phase_q <= phase_d;
+      err_q <= err_d;
       for (int unsigned w = 0; w < Waves; w++) begin
         count_q[w][0] <= count_d[w][0];
         count_q[w][1] <= count_d[w][1];
-        err_q[w] <= err_d[w];
         occ_q[w] <= occ_d[w];
         for (int unsigned i = 0; i < RelQueueDepth; i++) rel_q[w][i] <= rel_d[w][i];
         if (relflip_admit[w]) relflip_busy_q[w] <= 1'b1;
@@ -502,13 +504,17 @@ module al1_wr_track
     lane_pick = rr_pick(lane_req, 32'(lane_ptr_q), Lanes);
     lane_load = |lane_req && (!rel_cpl_valid_o || rel_cpl_ready_i);
     stray_pop = lane_load && lane_pick == LaneW'(Waves);
-    for (int unsigned w = 0; w < Waves; w++) pop[w] = lane_load && lane_pick == LaneW'(w);
+    for (int unsigned w = 0; w < Waves; w++) begin
+      pop[w] = lane_load && lane_pick == LaneW'(w);
+      report[w] = pop[w] && !rel_q[w][0].illegal;
+    end
     if (lane_pick == LaneW'(Waves)) begin
       lane_next.wave  = stray_wave;
       lane_next.error = 1'b1;
     end else begin
       lane_next.wave  = wave_t'(lane_pick);
-      lane_next.error = rel_q[lane_pick[WaveIdxW-1:0]][0].error;
+      lane_next.error = rel_q[lane_pick[WaveIdxW-1:0]][0].error
+          || (err_q[lane_pick[WaveIdxW-1:0]] && !rel_q[lane_pick[WaveIdxW-1:0]][0].illegal);
     end
   end
 
