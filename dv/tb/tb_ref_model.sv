@@ -40,6 +40,11 @@ module tb_ref_model
 
   localparam int unsigned WaveSlots = 1 << WaveW;
 
+  // A release completion first offered this many cycles after an error acknowledgement beat
+  // may report it, and the first one offered WriteErrorLatest or more cycles after must.
+  localparam int unsigned WriteErrorEarliest = 5;
+  localparam int unsigned WriteErrorLatest = 6;
+
   // VER_ATOMIC is a device or system atomic (performed by L2), VER_ATOMIC_WG a workgroup one;
   // VER_DEAD is a store that L2 acknowledged with an error and never performed
   typedef enum logic [2:0] {
@@ -199,10 +204,13 @@ module tb_ref_model
   bit atomic_error_for_release[WaveSlots][longint];
 
   // Stores that L2 never performed (acknowledged with an error, or lost in a reset). A load
-  // accepted at or after dead_after[seq] must not return their bytes; a release of the wave
-  // accepted after such a store completes with the error flag.
+  // accepted at or after dead_after[seq] must not return their bytes. A failed store waits in
+  // write_error_at, keyed by its seq and holding the cycle its error acknowledgement reached the
+  // L1, until a release of its wave reports it.
   longint dead_after[longint];
-  bit failed_for_release[WaveSlots][longint];
+  logic [5:0] failed_wave[longint];
+  longint write_error_at[WaveSlots][longint];
+  longint rel_offered_at[WaveSlots];
   longint shared_error_until[WaveSlots];
   longint shared_error_from[WaveSlots];
   seq_q_t failed_on_tag[link_tag_t];
@@ -279,6 +287,7 @@ module tb_ref_model
     remote_met_pending = 0;
     for (int w = 0; w < WaveSlots; w++) begin
       last_acq[w] = -1;
+      rel_offered_at[w] = 0;
       shared_error_until[w] = -1;
       acq_done[w] = 0;
       rel_done[w] = 0;
@@ -1119,17 +1128,28 @@ module tb_ref_model
         atomic_failed[s] = 1;
         atomic_error_for_release[died[s]][s] = 1;
       end else begin
-        failed_for_release[died[s]][s] = 1;
+        failed_wave[s] = died[s];
       end
       if (has_tag) failed_on_tag[tag].push_back(s);
+    end
+    if (died.num() != 0 && !has_tag) begin
+      fail($sformatf("failed L2 write of line %h has no write tag to time its error by", line));
     end
     replay_line(line, have_msg && msg.kind != LINK_WRITE);
   endfunction
 
-  // the error acknowledgement reached the L1, which then invalidates the line
+  // the error acknowledgement reached the L1, which then invalidates the line and owes each
+  // wave of the write an error on a release
   function automatic void failed_write_acked(link_tag_t tag);
     if (!failed_on_tag.exists(tag)) return;
-    foreach (failed_on_tag[tag][i]) dead_after[failed_on_tag[tag][i]] = cycle + dead_grace;
+    foreach (failed_on_tag[tag][i]) begin
+      longint s = failed_on_tag[tag][i];
+      dead_after[s] = cycle + dead_grace;
+      if (failed_wave.exists(s)) begin
+        write_error_at[failed_wave[s]][s] = cycle;
+        failed_wave.delete(s);
+      end
+    end
     failed_on_tag.delete(tag);
   endfunction
 
@@ -1143,11 +1163,12 @@ module tb_ref_model
       rel_q[w].delete();
       last_acq[w] = -1;
       unperformed[w].delete();
-      failed_for_release[w].delete();
+      write_error_at[w].delete();
       shared_error_until[w] = -1;
     end
     stores.delete();
     failed_on_tag.delete();
+    failed_wave.delete();
     write_order.delete();
     empty_atomic_failed.delete();
     for (int w = 0; w < WaveSlots; w++) atomic_error_for_release[w].delete();
@@ -1496,6 +1517,7 @@ module tb_ref_model
       return;
     end
     rl = rel_q[c.wave][0];
+    rel_offered_at[c.wave] = cycle;
     if (rl.illegal) return;
     foreach (unperformed[c.wave][s]) begin
       if (s < rl.seq) begin
@@ -1504,6 +1526,18 @@ module tb_ref_model
              ));
       end
       break;
+    end
+    foreach (failed_wave[s]) begin
+      if (s >= rl.seq) break;
+      if (failed_wave[s] == c.wave) begin
+        fail($sformatf(
+             "release seq %0d wave %0d completes before the error acknowledgement of store seq %0d",
+             rl.seq,
+             c.wave,
+             s
+             ));
+        break;
+      end
     end
     if (rl.scope == SCOPE_SYS) begin
       if (sys_rel_done >= sys_rel_acks) begin
@@ -1523,37 +1557,43 @@ module tb_ref_model
     if (rl.illegal && !c.error) begin
       fail($sformatf("illegal release seq %0d wave %0d completed without error", rl.seq, c.wave));
     end else if (!rl.illegal) begin
-      // The error of a failed store goes to the first release of the wave to complete after
-      // it, which may be one accepted before the store if that release was still queued. A
-      // release queued behind the one that reports it may report it too.
-      bit error_due = 0;
-      bit unreported = failed_for_release[c.wave].num() != 0;
+      // Every failed write is reported once per wave, by the first legal release of the wave
+      // offered WriteErrorLatest cycles after its acknowledgement, or by an earlier one offered
+      // at least WriteErrorEarliest cycles after it. A release accepted after the write has
+      // waited for its acknowledgement, so it reports it unless an earlier release did.
+      longint offered = rel_offered_at[c.wave];
+      longint due[$];
+      longint may[$];
       bit error_optional = atomic_error_for_release[c.wave].num() != 0;
       bit error_shared = shared_error_until[c.wave] >= rl.t_acc &&
           rl.seq > shared_error_from[c.wave];
-      foreach (failed_for_release[c.wave][s]) begin
-        if (s < rl.seq) error_due = 1;
+      foreach (write_error_at[c.wave][s]) begin
+        longint age = offered - write_error_at[c.wave][s];
+        if (age >= WriteErrorLatest || s < rl.seq) due.push_back(s);
+        else if (age >= WriteErrorEarliest) may.push_back(s);
       end
-      if (c.error && unreported) begin
-        foreach (failed_for_release[c.wave][s]) begin
-          shared_error_from[c.wave] = s;
-          break;
-        end
-        shared_error_until[c.wave] = cycle;
-        failed_for_release[c.wave].delete();
-      end else if (error_due && !c.error) begin
+      if (due.size() != 0 && !c.error) begin
         fail($sformatf(
-             "release seq %0d wave %0d completed without error after a failed write of the wave",
+             "release seq %0d wave %0d completed without error, %0d cycles after the error acknowledgement of store seq %0d",
+             rl.seq,
+             c.wave,
+             offered - write_error_at[c.wave][due[0]],
+             due[0]
+             ));
+      end else if (due.size() == 0 && may.size() == 0 && !error_shared && !error_optional &&
+                   c.error && !allow_rel_error) begin
+        fail($sformatf(
+             "release seq %0d wave %0d completed with error, and no failed write of the wave is unreported",
              rl.seq,
              c.wave
              ));
-        failed_for_release[c.wave].delete();
-      end else if (!unreported && !error_shared && !error_optional && c.error &&
-                   !allow_rel_error) begin
-        fail($sformatf("release seq %0d wave %0d completed with error", rl.seq, c.wave));
+      end
+      if (c.error || due.size() != 0) begin
+        foreach (due[i]) write_error_at[c.wave].delete(due[i]);
+        foreach (may[i]) write_error_at[c.wave].delete(may[i]);
       end
       // the interface leaves open whether a release reports an atomic's data error
-      if (c.error && error_optional && !unreported) begin
+      if (c.error && error_optional && due.size() == 0 && may.size() == 0) begin
         foreach (atomic_error_for_release[c.wave][s]) begin
           shared_error_from[c.wave] = s;
           break;
