@@ -477,14 +477,19 @@ release deferred so far moves to ``REL_DRAIN`` on that one flip. This bounds eac
 writes issued before it.
 
 A system release drains its old phase first. It then requests a system release operation, which
-pushes the system release message at C, and it completes on that message's acknowledgement. A
-release completes with the error flag when its system message was acknowledged with an error, or
-when its wave's error bit is set as its completion
-moves to the release lane. That completion clears the bit, so each error acknowledgement is
-reported once, by the next legal release of the wave to complete, whatever the phase of the write.
-An illegal release is done at once with the error flag, and
-a release from a wave slot at or above ``Waves`` completes through a separate FIFO with the error
-flag.
+pushes the system release message at C, and it completes on that message's acknowledgement.
+
+A release completes with the error flag when its system message was acknowledged with an error, or
+when its wave's error bit is set in the cycle its completion is loaded into the release lane
+register. Loading a legal release clears the bit, so each error acknowledgement is reported once, by
+the next legal release of the wave to leave, whatever the phase of the write. The acknowledgement
+beat is registered in the response buffer and again on its way to the write tracking, where the
+table read takes one more cycle, so the bit is set four cycles after the beat arrives, or five
+when the acknowledgement waits in the response buffer behind that of a cut-off atomic. A release
+that drains the phase of the failed write is freed by the same acknowledgement and leaves a cycle
+later than the bit is set, so it never misses the error. An illegal release is done at once with
+the error flag and neither reports nor clears the bit, and a release from a wave slot at or above
+``Waves`` completes through a separate FIFO with the error flag.
 
 Completions that are ready together leave round-robin across waves on the release lane, which is
 independent of the acquire lane.

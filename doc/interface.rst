@@ -318,7 +318,9 @@ Completion lanes
 
 The acquire lane and the release lane are independent, so a burst of release completions never
 delays an acquire. Each completion carries the wave and an error flag. Release completions of
-different waves that are ready together are sent round-robin.
+different waves that are ready together are sent round-robin. A release completes with the error
+flag when it is illegal, when its system-release message was acknowledged with the error flag, or
+when it reports a failed write (see Errors).
 
 L2 link
 -------
@@ -472,12 +474,18 @@ sticky error status with its cause and line, and raises ``irq_o`` when the inter
 A data response with the error flag returns the error flag to every load waiting for the line and
 installs nothing. An acknowledgement with the error flag means the write was not performed. The
 L1 invalidates the line through an internal operation, so a load accepted within 16 cycles of the
-acknowledgement may still return the bytes of the failed write, and later loads read the L2. The
-first release of each wave that took part in the write to complete after the acknowledgement
-carries the error flag. A release of that wave that is queued behind it may carry the flag as
-well. A returning atomic whose response carries the error flag counts as a write acknowledged with
-the error flag. The write tag of such a write stays in use until its invalidate operation has
-entered the pipeline.
+acknowledgement may still return the bytes of the failed write, and later loads read the L2.
+
+A failed write is reported exactly once to every wave that had a store, reduction or atomic in it.
+It is reported by the first legal release of that wave whose completion is offered on the release
+lane six or more cycles after the acknowledgement beat, or instead by one offered five cycles after
+it. A completion is offered in the first cycle in which ``rel_cpl_valid_o`` is high with it. The
+reporting release may have been accepted before the write, and a release accepted after the write
+reports it unless an earlier release of the wave did. Failures reported together share one error
+flag. An illegal release never reports a failed write. A returning atomic whose response carries
+the error flag counts as a write acknowledged with the error flag at the last beat of that
+response, or at the beat that cut it off. The write tag of such a write stays in use until its
+invalidate operation has entered the pipeline.
 
 A faulty response beat sets the sticky error status with ``ERR_LINK_TAG``, ``ERR_LINK_CREDIT`` or
 ``ERR_LINK_BEAT`` as given under Faulty beats, and raises ``irq_o`` when the interrupt is enabled.

@@ -18,6 +18,7 @@ typedef enum int unsigned {
 
 // error responses per wave, and the lines whose response lost a beat
 int unsigned link_error_rsp[MaxWaves] = '{default: 0};
+bit link_rel_flags[MaxWaves][$];
 int unsigned link_cuts_seen = 0;
 int unsigned link_beyond_seen = 0;
 longint link_req_valid_cycles = 0;
@@ -39,6 +40,7 @@ always @(posedge clk) begin
     end
   end
   if (rst_n && rsp_valid && rsp_ready && rsp.error) link_error_rsp[rsp.wave]++;
+  if (rst_n && rel_cpl_valid && rel_cpl_ready) link_rel_flags[rel_cpl.wave].push_back(rel_cpl.error);
   if (rst_n && req_valid) link_req_valid_cycles++;
   if (rst_n && req_valid && req_ready) link_req_taken_cycles++;
 end
@@ -287,6 +289,62 @@ task automatic link_test_ack_storm();
   regs_clear_errors();
 endtask
 
+// A write of the wave's newer phase fails while an older release still waits for its own
+// write. The older release is the first to complete after the failure, so it reports it, and the
+// releases behind it, deferred or new, report nothing.
+task automatic link_test_release_error();
+  for (int unsigned round = 0; round < 8; round++) begin
+    int unsigned w = round % Waves;
+    int unsigned other = (round + 1) % Waves;
+    int unsigned releases = round % 2 ? 3 : 2;
+    line_addr_t x = fresh_line();
+    line_addr_t y = fresh_line();
+    int unsigned taken = u_l2.requests_taken;
+    int unsigned acks = u_l2.ack_errors_injected;
+    longint unsigned start;
+    string what = $sformatf("round %0d wave %0d", round, w);
+    link_rel_flags[w].delete();
+
+    // the older write stays unacknowledged for a long time
+    u_l2.set_random_latency(150, 150);
+    void'(send_store(w, x, lane_bytes(32'h0000_000f)));
+    void'(send_release(w));
+    start = u_ref.cycle;
+    while (u_l2.requests_taken == taken && u_ref.cycle - start < 500) @(posedge clk);
+
+    // a write of the new phase fails at once, and another wave's load sends it
+    u_l2.set_random_latency(4, 4);
+    u_l2.set_ack_error_rate(1000);
+    void'(send_store(w, y, lane_bytes(32'h0000_00f0)));
+    void'(send_load(other, y));
+    start = u_ref.cycle;
+    while (u_l2.ack_errors_injected == acks && u_ref.cycle - start < 500) @(posedge clk);
+    u_l2.set_ack_error_rate(0);
+    if (u_l2.ack_errors_injected != acks + 1) begin
+      u_ref.fail($sformatf("%s: %0d acknowledgement errors, expected 1", what,
+                           u_l2.ack_errors_injected - acks));
+    end
+    if (link_rel_flags[w].size() != 0) u_ref.fail({what, ": the first release completed early"});
+    if (releases == 3) void'(send_release(w));
+    wait_quiet();
+    void'(send_release(w));
+    wait_quiet();
+
+    if (link_rel_flags[w].size() != releases) begin
+      u_ref.fail($sformatf("%s: %0d release completions, expected %0d", what,
+                           link_rel_flags[w].size(), releases));
+    end else begin
+      foreach (link_rel_flags[w][i]) begin
+        if (link_rel_flags[w][i] != (i == 0)) begin
+          u_ref.fail($sformatf("%s: release %0d completed with error %0d", what, i,
+                               link_rel_flags[w][i]));
+        end
+      end
+    end
+    regs_clear_errors();
+  end
+endtask
+
 // beyond the credits: status and cause, and the credits the L2 ends with
 task automatic link_check_beyond(int unsigned errors_before);
   regs_settle();
@@ -303,3 +361,4 @@ endtask
 
 `TB_TEST("link_beat_break", link_test_beat_break())
 `TB_TEST("link_ack_storm", link_test_ack_storm())
+`TB_TEST("link_release_error", link_test_release_error())
