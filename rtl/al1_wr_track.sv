@@ -342,8 +342,7 @@ module al1_wr_track
       end
 
       // A write error goes to the next legal release of the wave to leave on the lane, whatever
-      // its phase. Tying it to the phase reported an error that an older release had already
-      // carried a second time.
+      // its phase, because a release older than the failed write can be the first to complete.
       err_d[w] = (err_q[w] && !report[w]) || (ack_write && ack_error_q && ack_rec.waves[w]);
 
       // reservations, released when the completion is accepted
@@ -365,7 +364,7 @@ module al1_wr_track
       end
     end else begin
       phase_q <= phase_d;
-      err_q <= err_d;
+      err_q   <= err_d;
       for (int unsigned w = 0; w < Waves; w++) begin
         count_q[w][0] <= count_d[w][0];
         count_q[w][1] <= count_d[w][1];
@@ -512,7 +511,7 @@ module al1_wr_track
       lane_next.wave  = stray_wave;
       lane_next.error = 1'b1;
     end else begin
-      lane_next.wave  = wave_t'(lane_pick);
+      lane_next.wave = wave_t'(lane_pick);
       lane_next.error = rel_q[lane_pick[WaveIdxW-1:0]][0].error
           || (err_q[lane_pick[WaveIdxW-1:0]] && !rel_q[lane_pick[WaveIdxW-1:0]][0].illegal);
     end
