@@ -4,7 +4,7 @@ Design review
 The microarchitecture was reviewed before design work by reviewers who had only the requirements
 and the plan. They worked concrete cases through it and reported only faults they could show with
 a failing case. A second review of the plan added the findings SR-1 to SR-5, and a review of the
-running block added RR-1 to RR-6. The table keeps each finding, its severity, the fix now in the
+running block added RR-1 to RR-7. The table keeps each finding, its severity, the fix now in the
 design and the test that covers it. A test named here fails without its fix unless the row says
 otherwise.
 
@@ -165,9 +165,8 @@ otherwise.
      - A write tag acknowledged with an error is held until its invalidate is admitted at A, so
        the invalidate queue never holds more entries than there are write tags. Invalidates go
        ahead of system releases among the store path's operations, to avoid a wait on a held tag.
-     - ``link_ack_storm`` (more error acknowledgements than write tags in flight, passes on the
-       large build, a known issue on the small build), assertion ``InvalOverflow``. Not run on the
-       design without the fix.
+     - ``link_ack_storm`` (more error acknowledgements than write tags in flight), assertion
+       ``InvalOverflow``. Not run on the design without the fix.
    * - RR-3
      - A remote unit adds to word X while a combining entry holds a local add and a returning
        atomic to X waits behind it. The reference model computed atomics when they were accepted,
@@ -183,9 +182,8 @@ otherwise.
        being sent and returning atomics outstanding. None of these cases was tested.
      - moderate
      - None needed in the design. Tests added.
-     - ``atomic_reset``, ``atomic_ack_error`` (passes on the small build), ``atomic_ret_error``.
-       ``atomic_ack_error`` on the large build and ``atomic_ret_error`` on both builds fail and
-       are known issues.
+     - ``atomic_reset``, ``atomic_ack_error``, ``atomic_ret_error``. ``atomic_ret_error`` fails
+       on both builds and is a known issue.
    * - RR-5
      - At 4-bit epochs with the most sets, a sweeper that falls behind would let a line age past
        half the counter range, after which it compares as young and a load hits stale data. No
@@ -205,3 +203,16 @@ otherwise.
        back until a beat really arrives with no buffer space.
      - ``overcredit``, a known issue on both builds (the small build cannot use up the L2's real
        credits, and the large build sees an error the reference model does not expect)
+   * - RR-7
+     - A release of wave W waits for the acknowledgement of an older write while a write of W's
+       newer phase is acknowledged with an error. The write tracking kept one error bit per wave
+       and phase, and a release reported only the bit of its own old phase. The older release,
+       the first to complete after the error, did not report it, and the bit stayed set after a
+       release had reported it, so a later release could report the same error again.
+     - moderate
+     - One error bit per wave, set by every error acknowledgement of a write the wave took part
+       in and cleared when a legal release completion that reports it is loaded into the release
+       lane register. The interface specification gives the cycles after the acknowledgement from
+       which a release must report it, and the reference model expects exactly one report.
+     - ``link_release_error`` (an older release, with and without a deferred one behind it,
+       completes after a newer write failed), ``link_ack_error``, ``link_ack_storm``
