@@ -215,4 +215,8 @@ otherwise.
        lane register. The interface specification gives the cycles after the acknowledgement from
        which a release must report it, and the reference model expects exactly one report.
      - ``link_release_error`` (an older release, with and without a deferred one behind it,
-       completes after a newer write failed), ``link_ack_error``, ``link_ack_storm``
+       completes after a newer write failed), ``link_ack_error``, ``link_ack_storm``,
+       ``atomic_ack_error``. On a copy with the per-phase bits, on the small build,
+       ``link_release_error`` failed at seeds 1 to 5, ``link_ack_error`` at seeds 2 to 5,
+       ``link_ack_storm`` at seeds 1 to 5 and ``atomic_ack_error`` at seed 1. ``link_ack_error``
+       passed there at seed 1.
