@@ -478,8 +478,8 @@ acknowledgement may still return the bytes of the failed write, and later loads 
 
 A failed write is reported exactly once to every wave that had a store, reduction or atomic in it.
 It is reported by the first legal release of that wave whose completion is offered on the release
-lane six or more cycles after the acknowledgement beat, or instead by one offered five cycles after
-it. A completion is offered in the first cycle in which ``rel_cpl_valid_o`` is high with it. The
+lane six or more cycles after the acknowledgement beat. A completion offered five cycles after the
+beat may report it first, and one offered earlier never does. A completion is offered in the first cycle in which ``rel_cpl_valid_o`` is high with it. The
 reporting release may have been accepted before the write, and a release accepted after the write
 reports it unless an earlier release of the wave did. Failures reported together share one error
 flag. An illegal release never reports a failed write. A returning atomic whose response carries

@@ -40,7 +40,9 @@ always @(posedge clk) begin
     end
   end
   if (rst_n && rsp_valid && rsp_ready && rsp.error) link_error_rsp[rsp.wave]++;
-  if (rst_n && rel_cpl_valid && rel_cpl_ready) link_rel_flags[rel_cpl.wave].push_back(rel_cpl.error);
+  if (rst_n && rel_cpl_valid && rel_cpl_ready) begin
+    link_rel_flags[rel_cpl.wave].push_back(rel_cpl.error);
+  end
   if (rst_n && req_valid) link_req_valid_cycles++;
   if (rst_n && req_valid && req_ready) link_req_taken_cycles++;
 end
