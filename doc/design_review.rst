@@ -212,8 +212,9 @@ otherwise.
      - moderate
      - One error bit per wave, set by every error acknowledgement of a write the wave took part
        in and cleared when a legal release completion that reports it is loaded into the release
-       lane register. The interface specification gives the cycles after the acknowledgement from
-       which a release must report it, and the reference model expects exactly one report.
+       lane register. The interface specification (Errors) gives the cycles after the
+       acknowledgement from which a release must report it, and the reference model expects
+       exactly one report.
      - ``link_release_error`` (an older release, with and without a deferred one behind it,
        completes after a newer write failed), ``link_ack_error``, ``link_ack_storm``,
        ``atomic_ack_error``. On a copy with the per-phase bits, on the small build,

@@ -479,13 +479,14 @@ acknowledgement may still return the bytes of the failed write, and later loads 
 A failed write is reported exactly once to every wave that had a store, reduction or atomic in it.
 It is reported by the first legal release of that wave whose completion is offered on the release
 lane six or more cycles after the acknowledgement beat. A completion offered five cycles after the
-beat may report it first, and one offered earlier never does. A completion is offered in the first cycle in which ``rel_cpl_valid_o`` is high with it. The
-reporting release may have been accepted before the write, and a release accepted after the write
-reports it unless an earlier release of the wave did. Failures reported together share one error
-flag. An illegal release never reports a failed write. A returning atomic whose response carries
-the error flag counts as a write acknowledged with the error flag at the last beat of that
-response, or at the beat that cut it off. The write tag of such a write stays in use until its
-invalidate operation has entered the pipeline.
+beat may report it first, and one offered earlier never does. A completion is offered in the first
+cycle in which ``rel_cpl_valid_o`` is high with it. The reporting release may have been accepted
+before the write, and a release accepted after the write reports it unless an earlier release of
+the wave did. Failures reported together share one error flag. An illegal release never reports a
+failed write. A returning atomic whose response carries the error flag counts as a write
+acknowledged with the error flag at the last beat of that response, or at the beat that cut it
+off. The write tag of such a write stays in use until its invalidate operation has entered the
+pipeline.
 
 A faulty response beat sets the sticky error status with ``ERR_LINK_TAG``, ``ERR_LINK_CREDIT`` or
 ``ERR_LINK_BEAT`` as given under Faulty beats, and raises ``irq_o`` when the interrupt is enabled.
