@@ -57,13 +57,19 @@ test:
 	  TESTS_small='$(TESTS_SMALL)' bash scripts/run_tests.sh
 	@$(if $(TEST_SUBSET),,touch $(TEST_STAMP))
 
-$(TEST_STAMP):
-	$(MAKE) test
+# merged line and branch coverage of rtl/ and the cover points of the test plan, over every test
+# of the default lists, each sweep entry being name:build:overrides:tests
+comma := ,
+sweep_ids = $(foreach entry,$(SWEEP_BUILDS),$(addprefix $(word 1,$(subst :, ,$(entry)))/,\
+  $(subst $(comma), ,$(lastword $(subst :, ,$(entry))))))
+COVERAGE_TESTS = $(addprefix unit/,$(UNIT_TESTS)) $(addprefix large/,$(TESTS_LARGE)) \
+  $(addprefix small/,$(TESTS_SMALL)) $(sweep_ids)
 
-# merged line and branch coverage of rtl/ and the cover points of the test plan
-coverage: $(TEST_STAMP)
+coverage:
+	@test -f $(TEST_STAMP) || { echo "error: no complete run of make test in $(BUILD_DIR)/test" >&2; exit 1; }
 	python3 scripts/coverage.py --results $(BUILD_DIR)/test/results --data $(BUILD_DIR)/test/coverage \
-	  --waivers dv/coverage_waivers.txt --testplan doc/testplan.rst --out $(BUILD_DIR)/coverage
+	  --waivers dv/coverage_waivers.txt --testplan doc/testplan.rst --out $(BUILD_DIR)/coverage \
+	  --expect "$(COVERAGE_TESTS)"
 
 # every swept parameter value at the top level, one testbench build per entry of SWEEP_ALL
 .PHONY: sweep

@@ -7,24 +7,34 @@ import sys
 from collections import defaultdict
 
 parser = argparse.ArgumentParser()
-for option in ("--results", "--data", "--waivers", "--testplan", "--out"):
+for option in ("--results", "--data", "--waivers", "--testplan", "--out", "--expect"):
     parser.add_argument(option, required=True)
 args = parser.parse_args()
 out = pathlib.Path(args.out)
 out.mkdir(parents=True, exist_ok=True)
 errors = []
 
-# every test that passed must have left a data file
+# Every listed test must have a result, and only tests that passed are counted, so a failing
+# test that still wrote its data file adds nothing to the goals.
 files = []
-for result in sorted(pathlib.Path(args.results).glob("*.*")):
+expected = args.expect.split()
+if not expected:
+    sys.exit("error: no tests listed")
+for test in expected:
+    result = pathlib.Path(args.results) / test.replace("/", ".")
     data = pathlib.Path(args.data) / (result.name + ".dat")
+    if not result.exists():
+        errors.append(f"no result for {test}")
+        continue
     outcome = result.read_text().split("|", 1)[0]
-    if data.exists():
+    if outcome not in ("pass", "fail"):
+        errors.append(f"cannot parse the result of {test}")
+    elif outcome == "fail":
+        print(f"not counted: {test}, which failed")
+    elif data.exists():
         files.append(str(data))
-    elif outcome == "pass":
-        errors.append(f"no coverage data from {result.name}")
     else:
-        print(f"no coverage data from {result.name}, which failed")
+        errors.append(f"no coverage data from {test}")
 if not files:
     sys.exit("error: no coverage data files")
 
@@ -86,6 +96,8 @@ for ident, count in points.items():
 branches = {ident: count for ident, count in points.items() if ident[0] == "branch"}
 report = []
 for name, table in (("lines", lines), ("branches", branches)):
+    if not table:
+        errors.append(f"no {name} of rtl/ in the coverage data")
     hit = sum(1 for count in table.values() if count)
     percent = 100.0 * hit / len(table) if table else 0.0
     report.append(f"{name}: {hit} of {len(table)} hit, {percent:.2f}%")
@@ -100,6 +112,10 @@ plan = re.findall(r"^\s*\* - ``((?:cov|cg)_[\w.]+)``\s*$", pathlib.Path(args.tes
                   re.M)
 if not plan:
     errors.append("no cover points found in the test plan")
+errors += [f"cover point {name} listed twice in the test plan"
+           for name in sorted({n for n in plan if plan.count(n) > 1})]
+errors += [f"cover point {name} is not in the test plan"
+           for name in sorted(set(named) - set(plan)) if re.match(r"(cov|cg)_", name)]
 for name in plan:
     if name not in named:
         errors.append(f"cover point {name} missing from the coverage data")
