@@ -19,10 +19,10 @@ Running coverage
 ----------------
 
 Every testbench of ``make test`` is built with ``--coverage-line --coverage-user``, and every test
-writes its own coverage data file to ``build/test/coverage``. ``make coverage`` runs ``make test``
-first unless a complete run of the default test lists is already in ``build/test``. It then merges
-the data files of the unit, top-level and sweep builds with ``verilator_coverage`` and writes to
-``build/coverage``:
+writes its own coverage data file to ``build/test/coverage``. ``make coverage`` reads the results of
+the last complete run of the default test lists in ``build/test`` and fails when there is none, so
+``make test`` must run first. It merges the data files of the unit, top-level and sweep builds with
+``verilator_coverage`` and writes to ``build/coverage``:
 
 .. list-table::
    :header-rows: 1
@@ -39,11 +39,20 @@ the data files of the unit, top-level and sweep builds with ``verilator_coverage
    * - ``annotated/``
      - the sources annotated by ``verilator_coverage``
 
-The target fails when lines or branches are below 90%, when a cover point has a zero count or is
-missing from the data, when a test that passed left no data file, when a waiver matches nothing,
-or when a line of the merged data cannot be parsed. A test that failed writes no data file (the
-simulator leaves on ``$fatal`` before it writes one), so its coverage is not counted, and it is
-named in the output.
+Only the tests that passed are counted. A failed test usually writes no data file (the simulator
+leaves on ``$fatal`` before it writes one), and a data file that it did write is ignored, so the
+goals never rest on a test listed in ``dv/known_failing.txt``. Every failed test is named in the
+output.
+
+The target fails when any of these holds:
+
+* a test of the default lists has no result, or a test that passed left no data file,
+* the merged data hold no line or no branch of ``rtl/``, or a source file of ``rtl/`` has no points,
+* lines or branches are below 90%,
+* a cover point of this plan has a zero count or is missing from the data, or a cover point in the
+  data is not in this plan,
+* a waiver has no reason or matches nothing,
+* a line of the merged data cannot be parsed.
 
 Counting lines and branches
 ---------------------------
@@ -186,6 +195,8 @@ testbench of the response buffer.
      - acknowledgement with the error flag
    * - ``cov_err_link_tag``
      - beat with an unknown tag dropped
+   * - ``cov_err_link_beat``
+     - data response cut off, or a lone data beat with a nonzero beat index
    * - ``cov_err_link_credit``
      - beat beyond the credits (unit testbench)
 
@@ -257,7 +268,8 @@ Design review cases
 ~~~~~~~~~~~~~~~~~~~
 
 Each finding of the design review has a cover point that shows its failing case happened. DR-9 is
-shown by ``cov_err_link_tag`` above.
+shown by ``cov_err_link_tag`` above, and RR-6 by ``cov_sr5_overcredit``, because a beat beyond the
+credits at the top level needs the ``overcredit`` test, which is a known issue.
 
 .. list-table::
    :header-rows: 1
@@ -320,6 +332,27 @@ shown by ``cov_err_link_tag`` above.
    * - ``cov_sr5_overcredit``
      - SR-5
      - a beat arrives while the L2 holds no credit (unit testbench)
+   * - ``cov_rr1_cut_off``
+     - RR-1
+     - the response buffer cuts off a partial response
+   * - ``cov_rr2_write_tag_held``
+     - RR-2
+     - a write tag acknowledged with an error is held for its invalidate
+   * - ``cov_rr3_return_pushes_entry``
+     - RR-3
+     - a returning atomic pushes the unpushed combining entry of its line
+   * - ``cov_rr4_atomic_data_error``
+     - RR-4
+     - the data response of a returning atomic carries the error flag
+   * - ``cov_rr4_reduce_ack_error``
+     - RR-4
+     - a reduction is acknowledged with the error flag
+   * - ``cov_rr4_reset_open_entry``
+     - RR-4
+     - reset is asserted while a combining entry is open
+   * - ``cov_rr5_sweep_ahead_of_access``
+     - RR-5
+     - the urgent sweeper takes the tag slot ahead of a load, store or atomic that could go
 
 Coverage tests
 --------------
@@ -346,6 +379,12 @@ run on both builds and check every result against the reference model like any o
        deferred behind device ones
    * - ``cover_retire``
      - one fill held back while another wave drives more than the retire threshold of advances
+   * - ``cover_link_beat``
+     - every kind of cut-off response and lone beat once per round, each on a fresh line that is
+       not read again (the read after a cut-off is checked by ``link_beat_break``)
+   * - ``cover_atomic_errors``
+     - a returning atomic answered with a data error and a reduction acknowledged with an error,
+       with the error status checked after each
 
 Status
 ------

@@ -121,6 +121,8 @@ module tb_cover
       link_err.valid && link_err.cause == ERR_LINK_ACK);
   cov_err_link_tag: cover property (@(posedge clk_i) disable iff (!rst_ni)
       link_err.valid && link_err.cause == ERR_LINK_TAG);
+  cov_err_link_beat: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      link_err.valid && link_err.cause == ERR_LINK_BEAT);
 
   // combining entries leaving the line lookup
   logic cmb_timeout;
@@ -297,5 +299,35 @@ module tb_cover
   cov_sr3_tag_bypass: cover property (@(posedge clk_i) disable iff (!rst_ni)
       tb_top.u_dut.u_tag_pipe.u_tag_array.g_way[0].u_ram.collide);
   cov_sr4_flip_shared: cover property (@(posedge clk_i) disable iff (!rst_ni) rel_flip_shared);
+
+  // running-block review cases
+  link_kind_e sent_kind[1 << LinkTagW];
+  logic       ack_error;
+  logic       cmb_open_before_reset = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && tb_top.link_req_valid) sent_kind[tb_top.link_req.tag] <= tb_top.link_req.kind;
+    if (rst_ni) cmb_open_before_reset <= |tb_top.u_dut.u_atomic.is_open;
+  end
+
+  assign ack_error = tb_top.link_rsp_valid && tb_top.link_rsp.kind == LINK_RSP_ACK &&
+      tb_top.link_rsp.error;
+
+  cov_rr1_cut_off: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      tb_top.u_dut.u_link.u_rsp_buf.abort);
+  cov_rr2_write_tag_held: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      |tb_top.u_dut.u_link.write_hold_q);
+  cov_rr3_return_pushes_entry: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      tb_top.u_dut.u_atomic.c_remote && tb_top.u_dut.u_atomic.push_hit);
+  cov_rr4_atomic_data_error: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      tb_top.link_rsp_valid && tb_top.link_rsp.kind == LINK_RSP_DATA && tb_top.link_rsp.error &&
+      tb_top.link_rsp.tag[LinkTagW-1]);
+  cov_rr4_reduce_ack_error: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      ack_error && sent_kind[tb_top.link_rsp.tag] == LINK_REDUCE);
+  cov_rr4_reset_open_entry: cover property (@(posedge clk_i)
+      !rst_ni && cmb_open_before_reset);
+  cov_rr5_sweep_ahead_of_access: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      tb_top.u_dut.u_tag_pipe.grant_sweep && tb_top.u_dut.u_tag_pipe.front_ok &&
+      tb_top.u_dut.u_tag_pipe.front_yields);
 
 endmodule

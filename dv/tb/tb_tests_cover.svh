@@ -110,8 +110,169 @@ task automatic test_cover_retire();
   wait_quiet();
 endtask
 
+// Responses cut off and lone beats on lines of their own. A cut line is not read again here,
+// because the reload after a cut-off is what link_beat_break checks.
+task automatic test_cover_link_beat();
+  u_l2.set_random_latency(20, 40);
+  u_ref.allow_load_error   = 1;
+  u_ref.strict_load_errors = 1;
+  for (int unsigned round = 0; round < 12; round++) begin
+    link_fault_e fault = link_fault_e'(round % 6);
+    line_addr_t x = fresh_line();
+    bit cut = fault <= FAULT_CUT_SAME;
+    int unsigned errors_before = link_error_rsp[0];
+    int unsigned other_before = link_error_rsp[1];
+    int unsigned cuts_before = u_l2.cuts_injected;
+    int unsigned lone_before = u_l2.lone_beats_injected;
+    string what = $sformatf("round %0d fault %s", round, fault.name());
+    longint unsigned start;
+    link_tag_t tag;
+
+    regs_clear_errors();
+    if (cut) u_l2.cut_response(x, int'(fault), $urandom_range(LinkBeats - 1, 1));
+    if (fault == FAULT_LONE_UNKNOWN) begin
+      u_l2.send_lone_beat(1'b0, '0, $urandom_range(MaxLinkBeats - 1, 1));
+    end else begin
+      void'(send_load(0, x));
+    end
+
+    // another response for a data or acknowledgement cut to switch to
+    if (fault == FAULT_CUT_DATA) void'(send_load(1, fresh_line()));
+    if (fault == FAULT_CUT_ACK) void'(send_store(1, fresh_line()));
+    if (fault == FAULT_LONE_KNOWN) begin
+      start = u_ref.cycle;
+      while (!u_l2.outstanding_read(x, tag) && u_ref.cycle - start < 2000) @(posedge clk);
+      u_l2.send_lone_beat(1'b1, x, $urandom_range(MaxLinkBeats - 1, 1));
+    end
+
+    start = u_ref.cycle;
+    while ((cut ? u_l2.cuts_injected == cuts_before : u_l2.lone_beats_injected == lone_before) &&
+           u_ref.cycle - start < 3000) begin
+      @(posedge clk);
+    end
+    if (cut ? u_l2.cuts_injected == cuts_before : u_l2.lone_beats_injected == lone_before) begin
+      u_ref.fail($sformatf("%s: the L2 model never sent the faulty beat", what));
+    end
+    wait_quiet();
+    if (link_error_rsp[0] - errors_before != (cut ? 1 : 0)) begin
+      u_ref.fail($sformatf("%s: wave 0 got %0d error responses for line %h, expected %0d", what,
+                           link_error_rsp[0] - errors_before, x, cut ? 1 : 0));
+    end
+    if (link_error_rsp[1] != other_before) begin
+      u_ref.fail($sformatf("%s: wave 1 got an error response", what));
+    end
+
+    wait_cycles(8);
+    case (fault)
+      FAULT_CUT_DATA, FAULT_CUT_ACK: link_check_status(LinkBeatBit, LinkBeatBit, x, 1'b0, what);
+      FAULT_CUT_UNKNOWN:
+      link_check_status(LinkBeatBit | LinkTagBit, LinkBeatBit | LinkTagBit, x, 1'b0, what);
+      FAULT_CUT_SAME: link_check_status(LinkBeatBit, LinkBeatBit | LinkTagBit, x, 1'b1, what);
+      FAULT_LONE_KNOWN: link_check_status(LinkBeatBit, LinkBeatBit, x, 1'b1, what);
+      default: link_check_status(LinkBeatBit, LinkBeatBit | LinkTagBit, '0, 1'b0, what);
+    endcase
+  end
+  regs_clear_errors();
+  if (u_l2.rsp_credits_held() != RspCredits) begin
+    u_ref.fail($sformatf("the L2 holds %0d response credits at the end, granted %0d",
+                         u_l2.rsp_credits_held(), RspCredits));
+  end
+  u_ref.strict_load_errors = 0;
+endtask
+
+// a returning atomic answered with a data error, and a reduction acknowledged with one
+task automatic test_cover_atomic_errors();
+  u_l2.set_fixed_latency(20);
+  for (int unsigned round = 0; round < 4; round++) begin
+    line_addr_t x = fresh_line();
+    bit wide = round[0];
+    int unsigned errors_before = u_ref.error_responses;
+    int unsigned injected_before = u_l2.read_errors_injected;
+    int unsigned rel_before = u_ref.rel_done[1];
+    longint unsigned start;
+
+    u_l2.set_error_kinds(8'(1 << LINK_ATOMIC));
+    u_l2.set_read_error_rate(1000);
+    void'(send_atomic(0, x, atomic_mask(wide, 32'h0000_0031), round[1] ? AMO_UMAX : AMO_ADD, wide,
+                      1'b1, SCOPE_DEV, atomic_operands(wide)));
+    wait_quiet();
+    u_l2.set_read_error_rate(0);
+    if (u_l2.read_errors_injected - injected_before != 1 ||
+        u_ref.error_responses - errors_before != 1) begin
+      u_ref.fail($sformatf("round %0d: %0d atomic errors injected, %0d responses with error",
+                           round, u_l2.read_errors_injected - injected_before,
+                           u_ref.error_responses - errors_before));
+    end
+    regs_expect_error(1 << ERR_LINK_DATA, 1, '0, "data error of a returning atomic");
+    regs_clear_errors();
+
+    u_l2.set_error_kinds(8'(1 << LINK_REDUCE));
+    u_l2.set_ack_error_rate(1000);
+    void'(send_reduce(1, fresh_line(), atomic_mask(wide, 32'h0000_0f00), AMO_ADD, wide));
+    void'(send_release(1));
+    start = u_ref.cycle;
+    while (u_ref.rel_done[1] == rel_before && u_ref.cycle - start < 2000) @(posedge clk);
+    u_l2.set_ack_error_rate(0);
+    wait_quiet();
+    regs_expect_error(1 << ERR_LINK_ACK, 1, '0, "acknowledgement error of a reduction");
+    regs_clear_errors();
+  end
+  u_l2.set_error_kinds('1);
+  drain_all();
+endtask
+
+// Workgroup atomics that merge, returning atomics behind an open entry, and write-combining
+// entries pushed while an in-place result is pending
+task automatic test_cover_atomic_paths();
+  u_l2.set_fixed_latency(12);
+  set_cmb_timeout(200);
+  for (int unsigned round = 0; round < 16; round++) begin
+    line_addr_t x = fresh_line();
+    bit wide = round[0];
+    amo_e amo = amo_e'(round % 8);
+    void'(send_reduce(2, x, atomic_mask(wide, 32'h0000_0003), amo, wide));
+    void'(send_atomic(3, x, atomic_mask(wide, 32'h0000_0300), amo, wide, 1'b0, SCOPE_WG,
+                      atomic_operands(wide)));
+    if (round % 4 == 1) begin
+      void'(send_atomic(4 % Waves, x, atomic_mask(wide, 32'h0003_0000), AMO_ADD, wide, 1'b1,
+                        round[1] ? SCOPE_SYS : SCOPE_DEV, atomic_operands(wide)));
+    end
+    void'(send_release(2));
+    void'(send_release(3));
+    wait_quiet();
+  end
+
+  // The load of another wave misses on the resident line, because that wave acquired after the
+  // fill, and pushes the entry that the in-place atomic just wrote. A store behind a release pushes
+  // the closed entry in the same way.
+  for (int unsigned round = 0; round < 24; round++) begin
+    line_addr_t x = fresh_line();
+    bit wide = round[0];
+    int unsigned gap = round / 2 % 4;
+    void'(send_load(0, x));
+    wait_quiet();
+    void'(send_acquire(1));
+    wait_quiet();
+    void'(send_atomic(0, x, atomic_mask(wide, lane_mask_t'($urandom()) | 32'h1), amo_e'(round % 8),
+                      wide, round[3], SCOPE_WG, atomic_operands(wide)));
+    if (gap > 0) wait_cycles(gap);
+    if (round / 8 == 2) begin
+      void'(send_release(0));
+      void'(send_store(1, x, lane_bytes(32'h0000_0100)));
+    end else begin
+      void'(send_load(1, x));
+      void'(send_release(0));
+    end
+    wait_quiet();
+  end
+  drain_all();
+endtask
+
 `TB_TEST("cover_scopes", test_cover_scopes())
 `TB_TEST("cover_credits", test_cover_credits())
 `TB_TEST("cover_full", test_cover_full())
 `TB_TEST("cover_releases", test_cover_releases())
 `TB_TEST("cover_retire", test_cover_retire())
+`TB_TEST("cover_link_beat", test_cover_link_beat())
+`TB_TEST("cover_atomic_errors", test_cover_atomic_errors())
+`TB_TEST("cover_atomic_paths", test_cover_atomic_paths())
