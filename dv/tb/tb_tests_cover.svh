@@ -113,7 +113,8 @@ endtask
 // Responses cut off and lone beats on lines of their own. A cut line is not read again here,
 // because the reload after a cut-off is what link_beat_break checks.
 task automatic test_cover_link_beat();
-  u_l2.set_random_latency(20, 40);
+  // a fixed latency has the response to switch to ready soon after the cut one starts
+  u_l2.set_fixed_latency(30);
   u_ref.allow_load_error   = 1;
   u_ref.strict_load_errors = 1;
   for (int unsigned round = 0; round < 12; round++) begin
@@ -138,7 +139,10 @@ task automatic test_cover_link_beat();
 
     // another response for a data or acknowledgement cut to switch to
     if (fault == FAULT_CUT_DATA) void'(send_load(1, fresh_line()));
-    if (fault == FAULT_CUT_ACK) void'(send_store(1, fresh_line()));
+    if (fault == FAULT_CUT_ACK) begin
+      void'(send_store(1, fresh_line()));
+      void'(send_release(1));
+    end
     if (fault == FAULT_LONE_KNOWN) begin
       start = u_ref.cycle;
       while (!u_l2.outstanding_read(x, tag) && u_ref.cycle - start < 2000) @(posedge clk);
