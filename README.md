@@ -85,7 +85,7 @@ Python 3 and ccache, and `make model` needs rumur and a C compiler. CI runs `.ci
 installs the Debian packages that are missing and then runs
 
 ```
-make lint test elab formal mutants
+make lint test elab coverage formal mutants
 ```
 
 one target at a time, printing the time each one took. Its last line is the count of `make test`.
@@ -99,7 +99,7 @@ issues).
 | `make elab` | Yosys reads both builds side by side and checks each flattened design for latches, combinational loops and multiply driven nets (undriven nets fail `make lint`) | about 15 min |
 | `make formal` | every SymbiYosys proof in `dv/formal` (see the formal proofs reference) | about 6 min |
 | `make mutants` | every fault of `dv/mutants.tsv` against its test, and the eqy proofs of the faults no test can catch | about 8 min |
-| `make coverage` | merges the coverage data of `make test` and checks the line, branch and cover point goals of the test plan (outside CI) | about 10 s after `make test` |
+| `make coverage` | merges the coverage data of the last complete `make test` and checks the line, branch and cover point goals of the test plan | 6 s after `make test` |
 | `make sweep` | the top-level random tests at every swept parameter value (outside CI) | |
 | `make model` | the Murphi models of the protocol and of the main pipeline under rumur (outside CI) | about 8 min |
 | `make synth` | ASAP7 synthesis of the large build and slow-corner timing before placement (outside CI) | |
@@ -184,14 +184,23 @@ was drawn in its place.
 
 ### Coverage
 
-`make coverage` was run once on the data of a full `make test` at seed 1 in which 19 tests
-failed, most of them on faults of the reference model that have since been fixed. A failed test
-writes no coverage data. Over the tests that passed, 1,753 of 1,784 lines (98.3%) and 634 of 648
-branches (97.8%) of `rtl/` were hit, against the goal of 90% of each. Twelve of the 79 cover points
-of the test plan had no count: the workgroup-scope loads and stores and the system-scope stores by
-outcome (cover points of `cover_scopes`, which failed in that run), the workgroup atomic that
-merges, the write-combining data-pending case of design review DR-4, and the two cover points of
-the response buffer's unit testbench, which did not build in that run.
+`make coverage` counts only the tests that passed. Its script was run by hand on the data of a
+full `make test` at seed 1, made before the cover points of the link beat error and of the
+running-block review rows RR-1 to RR-5 and their three tests (`cover_link_beat`,
+`cover_atomic_errors`, `cover_atomic_paths`) were added. `make coverage` itself refuses that run,
+because it did not complete. Twelve tests failed in it and were not counted: the nine listed in
+`dv/known_failing.txt` and the three tests of the `wide_e4` build, whose compiler was killed when
+the shared machine ran out of memory. The script took 6 s.
+
+| Measure | Hit | Total | Goal |
+| --- | --- | --- | --- |
+| Lines of `rtl/` | 1,772 | 1,782 (99.4%) | 90% |
+| Branches of `rtl/` | 640 | 648 (98.8%) | 90% |
+| Cover points of the test plan at that time | 79 | 79 | every one |
+
+`cov_dr4_wc_data_pending` was hit once, by `cover_scopes` on the small build. The eight cover
+points added since have not been through a full `make test`, so the goal of every cover point hit
+is not shown for the present plan of 87.
 
 ## Known issues
 
