@@ -405,11 +405,26 @@ once without the coverage options on a shared, heavily loaded machine.
      - 121.8 s without, 152.6 s with (+25%)
      - 3.7 s without, 4.1 s with (+10%)
 
-With the four unit testbenches alone, ``scripts/coverage.py`` took 1.3 s. One run of the script
-on the data of a full ``make test`` at seed 1, in which 19 tests failed and wrote no data, took
-5 s. Over the tests that passed it counted 98.3% of the lines and 97.8% of the branches of
-``rtl/``, and twelve of the 79 cover points had no count: the workgroup-scope loads and stores
-and the system-scope stores by outcome, the workgroup atomic that merges, ``cov_dr4_wc_data_pending``
-and the two cover points of the response buffer's unit testbench, which did not build in that run.
-The goal of every cover point hit is therefore not met yet, and ``make coverage`` is not part of
-CI.
+With the four unit testbenches alone, ``scripts/coverage.py`` took 1.3 s. It took 6 s on the data
+of a full ``make test`` at seed 1 that was made before the cover points of ``ERR_LINK_BEAT`` and of
+RR-1 to RR-5 and the tests ``cover_link_beat``, ``cover_atomic_errors`` and
+``cover_atomic_paths`` existed. Twelve tests of that run failed and were not counted: the nine of
+``dv/known_failing.txt`` and the three of the ``wide_e4`` build, whose compiler ran out of memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Hit
+     - Total
+   * - Lines of ``rtl/``
+     - 1,772
+     - 1,782 (99.4%)
+   * - Branches of ``rtl/``
+     - 640
+     - 648 (98.8%)
+   * - Cover points then in the plan
+     - 79
+     - 79
+
+The eight cover points added after that run have not been through a full ``make test``.
