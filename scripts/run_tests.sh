@@ -34,28 +34,33 @@ for build_name in ${BUILDS:-}; do
 done
 
 # extra builds with swept parameters, each name:build:overrides:tests with commas inside
+sweep_rows=()
 for entry in ${SWEEP_BUILDS:-}; do
   IFS=: read -r name build_name overrides names <<<"$entry"
   builds+=("$out/sweep/$name|tb_top|-f dv/sim_$build_name.f ${overrides//,/ }")
+  parameters=${overrides//-G/}
+  sweep_rows+=("$name|$build_name ${parameters//,/ }|$out/sweep/$name|${names//,/ }")
   for test in ${names//,/ }; do
     tests+=("$name/$test|$out/sweep/$name|$test")
   done
 done
 
 build_one() {
-  local dir top args
+  local dir top args started
   IFS='|' read -r dir top args <<<"$1"
   mkdir -p "$dir"
-  rm -f "$dir/built"
+  rm -f "$dir/built" "$dir/build.seconds"
+  started=$SECONDS
   # shellcheck disable=SC2086
   if verilator "${sim_flags[@]}" -j "$2" --top-module "$top" -Mdir "$dir" -o "V$top" $args \
     >"$dir/build.log" 2>&1; then
     touch "$dir/built"
   fi
+  echo $((SECONDS - started)) >"$dir/build.seconds"
 }
 
 run_one() {
-  local id dir test binary log status result
+  local id dir test binary log status result started
   IFS='|' read -r id dir test <<<"$1"
   result=$out/results/${id//\//.}
   if [[ $dir == none ]]; then
@@ -68,9 +73,11 @@ run_one() {
   fi
   binary=$(ls "$dir"/V* | head -n 1)
   log=$dir/${test:-run}.log
+  started=$SECONDS
   timeout "$limit" "$binary" "+verilator+seed+$seed" +verilator+rand+reset+2 "+seed=$seed" \
     "+verilator+coverage+file+$out/coverage/${id//\//.}.dat" ${test:+"+test=$test"} >"$log" 2>&1
   status=$?
+  echo $((SECONDS - started)) >"$dir/${test:-run}.seconds"
   if ((status == 124)); then
     echo "fail|timed out after $limit s, $log" >"$result"
   elif ((status != 0)); then
@@ -118,7 +125,8 @@ for entry in "${tests[@]}"; do
   if [[ $outcome == pass ]]; then
     passed=$((passed + 1))
     echo "PASS $id"
-  elif [[ -f $known_list ]] && grep -Eq "^[[:space:]]*$id([[:space:]]|$)" "$known_list"; then
+  elif [[ $detail != "build failed"* && -f $known_list ]] &&
+    grep -Eq "^[[:space:]]*$id([[:space:]]|$)" "$known_list"; then
     failed=$((failed + 1))
     known_failed=$((known_failed + 1))
     echo "FAIL $id ($detail, known issue)"
@@ -129,6 +137,50 @@ for entry in "${tests[@]}"; do
   tail -n +2 "$result"
 done
 
+# A testbench that does not build fails the run even when its tests are known issues.
+build_failed=0
+for entry in "${builds[@]}"; do
+  dir=${entry%%|*}
+  if [[ ! -f $dir/built ]]; then
+    build_failed=$((build_failed + 1))
+    echo "FAIL build of $dir, see $dir/build.log"
+  fi
+done
+
+# swept builds, one row per test
+if ((${#sweep_rows[@]} > 0)); then
+  echo
+  echo "| Build | Parameters | Build time | Test | Result | Test time |"
+  echo "| --- | --- | --- | --- | --- | --- |"
+  for row in "${sweep_rows[@]}"; do
+    IFS='|' read -r name parameters dir names <<<"$row"
+    label=$name
+    build_time=none
+    [[ -f $dir/build.seconds ]] && build_time="$(<"$dir/build.seconds") s"
+    [[ -f $dir/built ]] || build_time="$build_time, build failed"
+    for test in $names; do
+      id=$name/$test
+      IFS='|' read -r outcome detail <"$out/results/${id//\//.}"
+      if [[ $outcome == pass ]]; then
+        outcome=pass
+      elif [[ $detail != "build failed"* && -f $known_list ]] &&
+        grep -Eq "^[[:space:]]*$id([[:space:]]|$)" "$known_list"; then
+        outcome="fail, known issue"
+      else
+        outcome=FAIL
+      fi
+      test_time=none
+      [[ -f $dir/$test.seconds ]] && test_time="$(<"$dir/$test.seconds") s"
+      echo "| $label | $parameters | $build_time | $test | $outcome | $test_time |"
+      label=
+      parameters=
+      build_time=
+    done
+  done
+  echo
+fi
+echo "elapsed time $SECONDS s"
+
 # known issues still run and print FAIL, but are reported apart from the count below
 if ((known_failed > 0)); then
   echo "known failing, listed in $known_list: $known_failed"
@@ -136,4 +188,5 @@ fi
 echo "$passed passed, $((failed - known_failed)) failed"
 
 ((passed + failed > 0)) || exit 1
+((build_failed == 0)) || exit 1
 ((failed == known_failed))
