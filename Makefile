@@ -65,11 +65,18 @@ coverage: $(TEST_STAMP)
 	python3 scripts/coverage.py --results $(BUILD_DIR)/test/results --data $(BUILD_DIR)/test/coverage \
 	  --waivers dv/coverage_waivers.txt --testplan doc/testplan.rst --out $(BUILD_DIR)/coverage
 
-# every swept parameter value at the top level, one testbench build per entry of SWEEP_ALL
+# Every swept parameter value at the top level, one testbench build per entry of SWEEP_ALL, or
+# only the entries named in SWEEP_ONLY. The builds carry no coverage instrumentation, because
+# make coverage reads only the data of make test and the instrumented build needs more memory.
+SWEEP_ONLY ?=
+SWEEP_RUN := $(if $(SWEEP_ONLY),$(filter $(addsuffix :%,$(SWEEP_ONLY)),$(SWEEP_ALL)),$(SWEEP_ALL))
+
 .PHONY: sweep
 sweep:
-	@OUT=$(BUILD_DIR)/sweep JOBS=$(JOBS) SEED=$(SEED) TEST_TIMEOUT=$(TEST_TIMEOUT) SIM_FLAGS='$(SIM_FLAGS)' \
-	  BUILDS= SWEEP_BUILDS='$(SWEEP_ALL)' bash scripts/run_tests.sh
+	@$(if $(filter $(words $(SWEEP_ONLY)),$(words $(SWEEP_RUN))),,$(if $(SWEEP_ONLY),echo \
+	  "error: SWEEP_ONLY names an entry that is not in SWEEP_ALL: $(SWEEP_ONLY)" >&2; exit 1))
+	@OUT=$(BUILD_DIR)/sweep JOBS=$(JOBS) SEED=$(SEED) TEST_TIMEOUT=$(TEST_TIMEOUT) \
+	  SIM_FLAGS='$(SIM_BASE_FLAGS)' BUILDS= SWEEP_BUILDS='$(SWEEP_RUN)' bash scripts/run_tests.sh
 
 # The macros are blackboxes read from the PDK's liberty files. check on the flattened design
 # reports combinational loops and multiply driven nets. An undriven signal and a loop are also
