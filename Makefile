@@ -69,6 +69,7 @@ coverage: $(TEST_STAMP)
 # only the entries named in SWEEP_ONLY. The builds carry no coverage instrumentation, because
 # make coverage reads only the data of make test and the instrumented build needs more memory.
 SWEEP_ONLY ?=
+SWEEP_PARALLEL ?= 2
 SWEEP_RUN := $(if $(SWEEP_ONLY),$(filter $(addsuffix :%,$(SWEEP_ONLY)),$(SWEEP_ALL)),$(SWEEP_ALL))
 
 .PHONY: sweep
@@ -76,7 +77,8 @@ sweep:
 	@$(if $(filter $(words $(SWEEP_ONLY)),$(words $(SWEEP_RUN))),,$(if $(SWEEP_ONLY),echo \
 	  "error: SWEEP_ONLY names an entry that is not in SWEEP_ALL: $(SWEEP_ONLY)" >&2; exit 1))
 	@OUT=$(BUILD_DIR)/sweep JOBS=$(JOBS) SEED=$(SEED) TEST_TIMEOUT=$(TEST_TIMEOUT) \
-	  SIM_FLAGS='$(SIM_BASE_FLAGS)' BUILDS= SWEEP_BUILDS='$(SWEEP_RUN)' bash scripts/run_tests.sh
+	  SIM_FLAGS='$(SIM_BASE_FLAGS)' BUILDS= SWEEP_BUILDS='$(SWEEP_RUN)' BUILD_PARALLEL=$(SWEEP_PARALLEL) \
+	  bash scripts/run_tests.sh
 
 # The macros are blackboxes read from the PDK's liberty files. check on the flattened design
 # reports combinational loops and multiply driven nets. An undriven signal and a loop are also

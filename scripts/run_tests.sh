@@ -100,10 +100,12 @@ rm -rf "$out/results" "$out/coverage"
 mkdir -p "$out/results" "$out/coverage"
 
 # builds side by side, sharing the cores; the testbench build of one design takes several
-# gigabytes while compiling, so two at a time keeps within the memory of a small machine
+# gigabytes while compiling, so two at a time (BUILD_PARALLEL) keeps within the memory of a small
+# machine
 count=${#builds[@]}
 if ((count > 0)); then
-  parallel=$((count < 2 ? count : 2))
+  parallel=${BUILD_PARALLEL:-2}
+  parallel=$((count < parallel ? count : parallel))
   per_build=$((jobs / parallel > 0 ? jobs / parallel : 1))
   echo "building $count testbenches, $parallel at a time"
   printf '%s\n' "${builds[@]}" |
