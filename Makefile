@@ -67,7 +67,7 @@ coverage: $(TEST_STAMP)
 
 # Every swept parameter value at the top level, one testbench build per entry of SWEEP_ALL, or
 # only the entries named in SWEEP_ONLY. The builds carry no coverage instrumentation, because
-# make coverage reads only the data of make test and the instrumented build needs more memory.
+# make coverage reads only the data of make test.
 SWEEP_ONLY ?=
 SWEEP_PARALLEL ?= 2
 SWEEP_RUN := $(if $(SWEEP_ONLY),$(filter $(addsuffix :%,$(SWEEP_ONLY)),$(SWEEP_ALL)),$(SWEEP_ALL))
