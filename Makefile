@@ -71,11 +71,20 @@ coverage:
 	  --waivers dv/coverage_waivers.txt --testplan doc/testplan.rst --out $(BUILD_DIR)/coverage \
 	  --expect "$(COVERAGE_TESTS)"
 
-# every swept parameter value at the top level, one testbench build per entry of SWEEP_ALL
+# Every swept parameter value at the top level, one testbench build per entry of SWEEP_ALL, or
+# only the entries named in SWEEP_ONLY. The builds carry no coverage instrumentation, because
+# make coverage reads only the data of make test.
+SWEEP_ONLY ?=
+SWEEP_PARALLEL ?= 2
+SWEEP_RUN := $(if $(SWEEP_ONLY),$(filter $(addsuffix :%,$(SWEEP_ONLY)),$(SWEEP_ALL)),$(SWEEP_ALL))
+
 .PHONY: sweep
 sweep:
-	@OUT=$(BUILD_DIR)/sweep JOBS=$(JOBS) SEED=$(SEED) TEST_TIMEOUT=$(TEST_TIMEOUT) SIM_FLAGS='$(SIM_FLAGS)' \
-	  BUILDS= SWEEP_BUILDS='$(SWEEP_ALL)' bash scripts/run_tests.sh
+	@$(if $(filter $(words $(SWEEP_ONLY)),$(words $(SWEEP_RUN))),,$(if $(SWEEP_ONLY),echo \
+	  "error: SWEEP_ONLY names an entry that is not in SWEEP_ALL: $(SWEEP_ONLY)" >&2; exit 1))
+	@OUT=$(BUILD_DIR)/sweep JOBS=$(JOBS) SEED=$(SEED) TEST_TIMEOUT=$(TEST_TIMEOUT) \
+	  SIM_FLAGS='$(SIM_BASE_FLAGS)' BUILDS= SWEEP_BUILDS='$(SWEEP_RUN)' BUILD_PARALLEL=$(SWEEP_PARALLEL) \
+	  bash scripts/run_tests.sh
 
 # The macros are blackboxes read from the PDK's liberty files. check on the flattened design
 # reports combinational loops and multiply driven nets. An undriven signal and a loop are also
