@@ -15,11 +15,6 @@ known_list=dv/known_failing.txt
 builds=()
 tests=()
 
-for test in ${UNIT_TESTS:-}; do
-  builds+=("$out/unit/$test|$test|-f dv/unit/unit.f")
-  tests+=("unit/$test|$out/unit/$test|")
-done
-
 for build_name in ${BUILDS:-}; do
   list=TESTS_$build_name
   names=${!list:-}
@@ -41,6 +36,14 @@ for entry in ${SWEEP_BUILDS:-}; do
     tests+=("$name/$test|$out/sweep/$name|$test")
   done
 done
+
+# unit testbenches build last, because their tests are the shortest
+unit_tests=()
+for test in ${UNIT_TESTS:-}; do
+  builds+=("$out/unit/$test|$test|-f dv/unit/unit.f")
+  unit_tests+=("unit/$test|$out/unit/$test|")
+done
+tests=("${unit_tests[@]}" "${tests[@]}")
 
 build_one() {
   local dir top args
@@ -85,28 +88,57 @@ run_one() {
   grep '^FIGURE' "$log" | sed "s|^|  $id: |" >>"$result"
 }
 
-export -f build_one run_one
-export out seed limit
-export SIM_FLAGS_ARRAY=${SIM_FLAGS:-}
-
 rm -rf "$out/results" "$out/coverage"
 mkdir -p "$out/results" "$out/coverage"
 
-# builds side by side, sharing the cores; the testbench build of one design takes several
-# gigabytes while compiling, so two at a time keeps within the memory of a small machine
-count=${#builds[@]}
-if ((count > 0)); then
-  parallel=$((count < 2 ? count : 2))
-  per_build=$((jobs / parallel > 0 ? jobs / parallel : 1))
-  echo "building $count testbenches, $parallel at a time"
-  printf '%s\n' "${builds[@]}" |
-    xargs -d '\n' -P "$parallel" -I{} bash -c \
-      'read -r -a sim_flags <<<"$SIM_FLAGS_ARRAY"; build_one "$1" "$2"' _ {} "$per_build"
-fi
+# At most two testbenches build at once, because a build takes several gigabytes while
+# compiling. The tests of a build start as soon as it is done, on the cores that the builds
+# leave free. A build is counted as half the cores it is given, because its Verilator pass
+# runs on one core before the C++ compile spreads out.
+per_build=$((jobs / 2 > 0 ? jobs / 2 : 1))
+build_share=$((jobs / 4 > 0 ? jobs / 4 : 1))
+echo "building ${#builds[@]} testbenches, 2 at a time, and running ${#tests[@]} tests on $jobs cores"
 
-# tests side by side, one core each
-printf '%s\n' "${tests[@]}" |
-  xargs -d '\n' -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
+declare -A running=()
+ready=()
+for entry in "${tests[@]}"; do
+  IFS='|' read -r _ dir _ <<<"$entry"
+  [[ $dir == none ]] && ready+=("$entry")
+done
+next_build=0
+building=0
+busy=0
+
+while true; do
+  while ((next_build < ${#builds[@]} && building < 2 && busy + build_share <= jobs)); do
+    build_one "${builds[next_build]}" "$per_build" &
+    running[$!]=${builds[next_build]%%|*}
+    next_build=$((next_build + 1))
+    building=$((building + 1))
+    busy=$((busy + build_share))
+  done
+  while ((${#ready[@]} > 0 && busy < jobs)); do
+    run_one "${ready[0]}" &
+    running[$!]=test
+    ready=("${ready[@]:1}")
+    busy=$((busy + 1))
+  done
+  ((${#running[@]} > 0)) || break
+
+  wait -n -p finished
+  done_dir=${running[$finished]}
+  unset "running[$finished]"
+  if [[ $done_dir == test ]]; then
+    busy=$((busy - 1))
+    continue
+  fi
+  building=$((building - 1))
+  busy=$((busy - build_share))
+  for entry in "${tests[@]}"; do
+    IFS='|' read -r _ dir _ <<<"$entry"
+    [[ $dir == "$done_dir" ]] && ready+=("$entry")
+  done
+done
 
 passed=0
 failed=0
