@@ -71,16 +71,34 @@ sweep:
 	@OUT=$(BUILD_DIR)/sweep JOBS=$(JOBS) SEED=$(SEED) TEST_TIMEOUT=$(TEST_TIMEOUT) SIM_FLAGS='$(SIM_FLAGS)' \
 	  BUILDS= SWEEP_BUILDS='$(SWEEP_ALL)' bash scripts/run_tests.sh
 
-# The macros are blackboxes read from the PDK's liberty files. check on the flattened design
-# reports combinational loops and multiply driven nets. An undriven signal and a loop are also
-# errors of make lint, where Verilator reports them as UNDRIVEN and UNOPTFLAT on the whole
-# hierarchy, because read_slang ties a variable that nothing drives to x before check can see it.
+# The macros are blackboxes read from the PDK's liberty files. read_slang infers flops and
+# latches itself and leaves only combinational processes, which are lowered here without
+# proc_prune, opt_expr and proc_dlatch. Those took most of the front end's time on the large
+# build and change nothing that the checks below look at. A process left over would mean
+# that a pass was needed, so it fails the run.
+#
+# check on the flattened design reports combinational loops, multiply driven nets and latches.
+# An incomplete always_comb comes out of read_slang as a mux that feeds itself, so check
+# reports it as a loop. Multiplexers of 4,096 bits or more (the write-combining and combining
+# buffers) are handed to check as single-select $pmux cells, which are the same logic but
+# which check models as every input bit reaching every output bit. Its exact model copies the
+# whole port for every bit and took most of the run on those cells. The coarse model can only
+# add loops, never hide one. A loop through one of these cells is marked as a possible false
+# positive, and reporting it can take long, because every bit of the cell joins the loop.
+#
+# An undriven signal and a loop are also errors of make lint, where Verilator reports them as
+# UNDRIVEN and UNOPTFLAT on the whole hierarchy, because read_slang ties a variable that
+# nothing drives to x before check can see it.
 elab_script = read_liberty -lib $(MACRO_LIBS); \
-  read_slang -f rtl/al1_$(1).f --top al1_top; \
+  read_slang --no-proc -f rtl/al1_$(1).f --top al1_top; \
   hierarchy -check -top al1_top; \
-  proc; \
+  proc_clean; proc_rmdead; proc_init; proc_rom; proc_mux; proc_clean; \
+  select -assert-none p:*; \
   select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr; \
   flatten; \
+  select -set wide t:$$mux r:WIDTH>=4096 %i; \
+  setparam -set S_WIDTH 1 @wide; \
+  chtype -set $$pmux @wide; \
   check -assert -nolatches
 
 # both builds side by side
