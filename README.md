@@ -96,7 +96,7 @@ issues).
 | --- | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each build | 28 s |
 | `make test` | unit testbenches, then every top-level test on both builds and on two swept-parameter builds, with assertions and coverage instrumentation on | about 15 min |
-| `make elab` | Yosys reads both builds side by side and checks each flattened design for latches, combinational loops and multiply driven nets (undriven nets fail `make lint`) | about 15 min |
+| `make elab` | Yosys reads both builds side by side and checks each flattened design for latches, combinational loops and multiply driven nets (undriven nets fail `make lint`) | about 21 min (small build about 4 min) |
 | `make formal` | every SymbiYosys proof in `dv/formal` (see the formal proofs reference) | about 6 min |
 | `make mutants` | every fault of `dv/mutants.tsv` against its test, and the eqy proofs of the faults no test can catch | about 8 min |
 | `make coverage` | merges the coverage data of `make test` and checks the line, branch and cover point goals of the test plan (outside CI) | about 10 s after `make test` |
@@ -107,10 +107,15 @@ issues).
 | `make gates-reset`, `make gates` | the synthesized netlist of a `make pnr` run from unknown state in Icarus, and one top-level test with that netlist in place of the unit (outside CI) | |
 
 The times were measured on an 8-core machine shared with other builds: `make lint` in a run of
-`.ci/run`, `make test`, `make formal` (four proofs at a time) and `make mutants` each on their own,
-and `make elab` in an earlier CI run. A complete `.ci/run` of this command has not been timed. `make test` takes `SEED=` (default 1),
-`TEST_TIMEOUT=` in seconds per test, `JOBS=` for the Verilator build, and `BUILDS=`,
-`TESTS_LARGE=` and `TESTS_SMALL=` to run part of the list. Results go to `build/`. A test listed in
+`.ci/run`, `make formal` (four proofs at a time) and `make mutants` on their own, `make test`
+before its builds and tests were scheduled as they are now, and `make elab` one build at a time
+with the machine loaded by other builds (load average 12 to 24 on 8 cores), where the large
+build took 15 min of processor time. A complete `.ci/run` of this command has not been timed.
+
+`make test` takes `SEED=` (default 1), `TEST_TIMEOUT=` in seconds per test, `JOBS=` for the
+cores that the testbench builds and the tests share, and `BUILDS=`, `TESTS_LARGE=` and
+`TESTS_SMALL=` to run part of the list. At most two testbenches build at once, and the tests of
+each one start as soon as it is built. Results go to `build/`. A test listed in
 `dv/known_failing.txt` still runs and prints its failure, marked as a known issue, but does not
 fail the run. Every test runs in its own process of the testbench, so that the C++ compiler builds
 each one apart.
@@ -252,7 +257,12 @@ the response buffer's unit testbench, which did not build in that run.
   A line whose age has wrapped a whole counter range reads as young again, so only the formal
   proof `epoch_window_line` (4 sets, bounded at depth 32) tracks a line's true age.
 - Mutants M017 and M028 are waived by reasoning from the code, not by proof.
-- CI is expected to take more than the half hour aimed at. `make elab` spends most of its time in Yosys's
-  check of the flattened large build, and a check of the hierarchy without flattening was not
-  faster. The bit-level loop search that elab ran before the atomic unit was merged needs more
-  than 20 GB and was dropped, and loops are found by Yosys's check and by Verilator's lint.
+- CI is expected to take more than the half hour aimed at. Most of `make elab` is still Yosys's
+  check, in its exact model of the byte-masked multiplexers and demultiplexers of the
+  write-combining and combining buffers, which it builds in time that grows with the square of
+  their width. `make test` and `make elab` are not run side by side in `.ci/run`, because two
+  testbench builds (up to about 4 GB each) and the check of both builds (6.4 GB for the large
+  one and 3.1 GB for the small one) would pass the 16 GB that CI may take. `make formal` next to
+  `make mutants` has not been measured. The bit-level loop search that elab ran before the
+  atomic unit was merged needs more than 20 GB and was dropped, and loops are found by Yosys's
+  check and by Verilator's lint.
