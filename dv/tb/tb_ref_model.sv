@@ -198,6 +198,10 @@ module tb_ref_model
   int unsigned empty_atomic_failed[line_addr_t];
   bit atomic_error_for_release[WaveSlots][longint];
 
+  // An atomic performed at L2 is never computed in the L1, so no load returns the result of one
+  // that failed, not even within the grace after its error.
+  bit never_loaded[longint];
+
   // Stores that L2 never performed (acknowledged with an error, or lost in a reset). A load
   // accepted at or after dead_after[seq] must not return their bytes; a release of the wave
   // accepted after such a store completes with the error flag.
@@ -970,6 +974,43 @@ module tb_ref_model
     performed(v.seq);
   endfunction
 
+  // A workgroup atomic that left its element unchanged also fits the write message ahead of it,
+  // which then took it although the atomic missed and went to L2 in a message of its own. When
+  // that message fails, the atomic is taken back from the write and dies. Returns whether it did.
+  function automatic bit take_back_from_write(line_addr_t line, int unsigned size, int unsigned e,
+                                              write_msg_t msg, logic [63:0] sent,
+                                              ref logic [5:0] died[longint]);
+    longint k0 = key(line, size * e);
+    int at = int'(first_pending[k0]) - 1;
+    version_t v;
+    logic [63:0] operand;
+    if (at < 1) return 0;
+    v = history[k0][at];
+    if (v.kind != VER_ATOMIC_WG || v.seq > msg.bound || !fits_message(v, msg)) return 0;
+    operand = element_of(atomic_operands[v.seq], size, e);
+    if (operand != sent) return 0;
+    for (int unsigned t = 0; t < size; t++) begin
+      longint k = key(line, size * e + t);
+      int index = int'(first_pending[k]) - 1;
+      if (index < 1 || history[k][index].seq != v.seq ||
+          history[k][index].value != value_before(k, index)) begin
+        return 0;
+      end
+    end
+    for (int unsigned t = 0; t < size; t++) begin
+      longint k = key(line, size * e + t);
+      int index = int'(first_pending[k]) - 1;
+      version_t dead = history[k][index];
+      dead.kind = VER_DEAD;
+      dead.t_l2 = -1;
+      history[k][index] = dead;
+    end
+    lane_ops_applied--;
+    lane_ops_dead++;
+    died[v.seq] = v.wave;
+    return 1;
+  endfunction
+
   // A REDUCE or ATOMIC that failed: per element, the run of pending operations whose combined
   // operand the message carried.
   function automatic void atomic_msg_failed(line_addr_t line, byte_mask_t mask, line_data_t data,
@@ -999,6 +1040,7 @@ module tb_ref_model
         if (size == 4) combined[63:32] = '0;
         if (combined == sent) last = j;
       end
+      if (last < 0 && take_back_from_write(line, size, e, msg, sent, died)) continue;
       if (last < 0) begin
         fail($sformatf(
              "failed message kind %0d on line %h element %0d carries %h, which no run of its pending operations gives",
@@ -1118,6 +1160,7 @@ module tb_ref_model
       if (have_msg && msg.kind == LINK_ATOMIC) begin
         atomic_failed[s] = 1;
         atomic_error_for_release[died[s]][s] = 1;
+        never_loaded[s] = 1;
       end else begin
         failed_for_release[died[s]][s] = 1;
       end
@@ -1297,7 +1340,8 @@ module tb_ref_model
         end
         for (int i = lower; i < history[k].size(); i++) begin
           version_t v = history[k][i];
-          if (v.kind == VER_DEAD && ld.t_acc >= dead_after[v.seq]) continue;
+          if (v.kind == VER_DEAD && (ld.t_acc >= dead_after[v.seq] || never_loaded.exists(v.seq)))
+            continue;
           if (v.t_vis <= cycle) begin
             if (v.value == got) ok = 1;
             allowed = {allowed, $sformatf(" %h", v.value)};
