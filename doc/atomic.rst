@@ -147,8 +147,18 @@ on the flush port, then its ``LINK_ATOMIC`` message on the read port, so L2 sees
 messages in pipe order. When the link sends the message with write-pool tag t, the unit records
 the line and return slot under t. The DATA response for t is assembled in the response buffer and
 enters A like a fill (``SRC_AMORET``). It installs nothing. At D it reads the response buffer line,
-at E it writes the whole old line into the slot (with the error flag if the response had an error)
-and the return path sends it in per-wave order. The write tag is freed when the operation passes C.
+at E it writes the whole old line into the slot and the return path sends it in per-wave order. The
+write tag is freed when the operation passes C.
+
+A response with the error flag on any beat, or one cut off by a faulty beat, takes the same path.
+The slot is marked with the error, and the return path sends zero data with the lanes of the
+request, still in the wave's order. The L2 did not apply the atomic, so it takes no place in the
+order of its words, and no load can see its result, because the L1 never computes it. The
+response counts as a write acknowledged with the error flag: the write tracking queues an
+invalidate of the line, the write tag stays held until that invalidate is admitted at A, and a
+release of the wave reports the error as the interface specification gives under Errors. A cut-off
+response is handled the same way, although the L1 cannot know whether an L2 that broke the link
+protocol applied the atomic.
 
 Accounting
 ----------

@@ -235,6 +235,11 @@ Atomic
    atomic is performed by the L2, and no-return ones to one line may be combined into one
    reduction message. The atomic unit's reference gives the paths in detail.
 
+   A returning atomic that the L2 answers with the error flag was not performed. It still
+   returns in its place in the wave's order, with the error flag, zero data and the lanes of its
+   request. The L1 never computes the result of an atomic that the L2 performs, so no load ever
+   returns the result of a failed one.
+
 Workgroup scope is treated as device scope for acquires and releases because synchronization
 inside a workgroup can pass through another wave. A leader wave that performs a device acquire and
 then a workgroup barrier must make the data visible to the waves behind the barrier, and every
@@ -256,7 +261,9 @@ The following rules hold at the ports and are what the reference model checks.
   epoch, so the next acquire advances the epoch.
 * No release completes before every store and atomic of its wave that was accepted before the
   release has been performed by the L2.
-* Every store and every lane operation of an atomic is performed exactly once.
+* Every store and every lane operation of an atomic is performed exactly once, except one that
+  the L2 acknowledged or answered with the error flag, which is performed zero times. Later
+  atomics to its words are applied to the value from before it, and their old values exclude it.
 
 Requests that meet
 ------------------
@@ -297,6 +304,10 @@ order in which the L2 performs the L1's link messages. The cases below give the 
        exactly once.
    * - two releases of one wave
      - Each gets its own completion, in request order.
+   * - returning atomic that the L2 answers with the error flag, then load or atomic of any wave
+     - The failed atomic returns the error flag and is not applied. The load returns the value
+       from before it, and a later atomic is applied to that value and returns it as its old
+       value.
    * - pending reduction or atomic, and a remote write or reduction to the same word
      - The order between them is free. The L2 applies each of them once and whole, and a
        returning atomic returns the value just before it in the L2's order. The cases are listed
@@ -454,8 +465,10 @@ Duties of the L2
 ~~~~~~~~~~~~~~~~
 
 The L2 must perform requests to one line in the order it receives them, and it must acknowledge a
-write, reduction or atomic only after it has been applied. It performs a system acquire before any
-later request from the same L1. The testbench's L2 model implements these duties.
+write, reduction or atomic only after it has been applied. A write or reduction that it
+acknowledges with the error flag, and an atomic that it answers with the error flag on any beat,
+must leave its memory unchanged. It performs a system acquire before any later request from the
+same L1. The testbench's L2 model implements these duties.
 
 Errors
 ------
