@@ -775,6 +775,38 @@ task automatic test_atomic_ret_error();
     wait_quiet();
   end
 
+  // A workgroup atomic that misses behind a store and leaves the stored words unchanged fits the
+  // store's write message as well as its own atomic message, which fails.
+  for (int unsigned round = 0; round < 8; round++) begin
+    int unsigned w = (round + 3) % Waves;
+    line_addr_t x = pool[round%pool.size()];
+    bit wide = round[0];
+    bit use_and = round[1];
+    int unsigned atomics_before = u_ref.atomic_msgs;
+    line_data_t keep = '0;
+    if (use_and) keep = '1;
+    errors_before = u_ref.error_responses;
+    injected_before = u_l2.read_errors_injected;
+    u_l2.set_read_error_rate(round[2] ? 1000 : 0);
+    void'(send_reduce(w, x, lane_bytes(sparse_lanes())));
+    void'(send_store(w, x));
+    void'(send_atomic(w, x, atomic_mask(wide, sparse_lanes()), use_and ? AMO_AND : AMO_UMAX,
+                      wide, 1'b1, SCOPE_WG, keep));
+    void'(send_load(w, x));
+    void'(send_release(w));
+    wait_quiet();
+    if (u_ref.atomic_msgs != atomics_before + 1) begin
+      u_ref.fail($sformatf("unchanged round %0d: the workgroup atomic did not go to L2", round));
+    end
+    if (u_l2.read_errors_injected - injected_before != int'(round[2]) ||
+        u_ref.error_responses - errors_before != int'(round[2])) begin
+      u_ref.fail($sformatf("unchanged round %0d: %0d atomic errors injected, %0d responses with error",
+                           round, u_l2.read_errors_injected - injected_before,
+                           u_ref.error_responses - errors_before));
+    end
+  end
+  u_l2.set_read_error_rate(0);
+
   // random traffic with a data error on a quarter of the returning atomics
   u_l2.set_random_latency(4, 50);
   u_l2.set_read_error_rate(250);
