@@ -119,11 +119,13 @@ synth: check-flow
 
 # One unit, or al1_top at reduced sizes, through the whole ORFS flow. PNR_UNIT names the top
 # module and PNR_PARAMS overrides its parameters, for example PNR_PARAMS="CmbEntries 4".
-# The run stops after synthesis when the unit is past PNR_MAX_CELLS.
+# The run stops after synthesis, with its timing before placement, when the unit is past
+# PNR_MAX_CELLS.
 PNR_UNIT ?= al1_epoch_mgr
 PNR_PARAMS ?=
 PNR_JOBS ?= 3
 PNR_MAX_CELLS ?= 40000
+COMBINING_UNITS := al1_top al1_atomic
 PNR_NAME = $(subst $(eval) ,_,$(strip $(PNR_UNIT) $(PNR_PARAMS)))
 PNR_DIR = $(BUILD_DIR)/pnr/$(PNR_NAME)
 ORFS_PNR = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
@@ -135,7 +137,8 @@ pnr: check-flow
 	@rm -rf $(PNR_DIR)/synth_timing && mkdir -p $(PNR_DIR)/synth_timing
 	AL1_BEFORE_PLACEMENT=1 $(ORFS_PNR) run RUN_SCRIPT=$(abspath syn/report.tcl) \
 	  RUN_LOG_NAME_STEM=al1_timing AL1_REPORT_DIR=$(abspath $(PNR_DIR)/synth_timing)
-	python3 syn/summary.py synth --max-cells $(PNR_MAX_CELLS) --cells-only $(PNR_DIR)/synth_timing
+	python3 syn/summary.py synth --before-layout --max-cells $(PNR_MAX_CELLS) \
+	  $(if $(filter $(COMBINING_UNITS),$(PNR_UNIT)),--combining) $(PNR_DIR)/synth_timing
 	$(ORFS_PNR) finish
 	@rm -rf $(PNR_DIR)/layout && mkdir -p $(PNR_DIR)/layout
 	$(ORFS_PNR) run RUN_SCRIPT=$(abspath syn/layout_report.tcl) RUN_LOG_NAME_STEM=al1_layout \

@@ -75,11 +75,6 @@ def synth(args):
     counts = fields(folder / "counts.rpt", ["cells", "macros"])
     print(f"{'cells':<24}{int(counts['cells']):>10}")
     print(f"{'macros':<24}{int(counts['macros']):>10}")
-    if args.max_cells is not None and counts["cells"] > args.max_cells:
-        fail(f"{int(counts['cells'])} cells, more than the {args.max_cells} a layout run takes")
-    if args.cells_only:
-        return 0
-
     endpoints = fields(folder / "endpoints.rpt", ["worst_slack", "tns", "failing_endpoints"])
     worst = paths(folder / "setup_paths.rpt")
     if abs(worst[0][0] - endpoints["worst_slack"]) > 0.5:
@@ -99,7 +94,10 @@ def synth(args):
         print("combining accumulate path")
         print(f"{slack:>10.1f}  {start} -> {end}")
 
-    if endpoints["failing_endpoints"] > 0:
+    if args.max_cells is not None and counts["cells"] > args.max_cells:
+        fail(f"{int(counts['cells'])} cells, more than the {args.max_cells} a layout run takes")
+    # before a layout run the figures are printed only, because placement resizes and buffers
+    if endpoints["failing_endpoints"] > 0 and not args.before_layout:
         print("error: setup timing fails at the slow corner", file=sys.stderr)
         return 2
     return 0
@@ -147,7 +145,7 @@ def main():
     stages = parser.add_subparsers(dest="stage", required=True)
     before = stages.add_parser("synth")
     before.add_argument("--max-cells", type=int)
-    before.add_argument("--cells-only", action="store_true")
+    before.add_argument("--before-layout", action="store_true")
     before.add_argument("--combining", action="store_true")
     before.add_argument("folder", type=Path)
     after = stages.add_parser("layout")
