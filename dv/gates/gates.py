@@ -48,8 +48,8 @@ def run(command, log):
 
 # Icarus run of the netlist with the ASAP7 cell models. Every flop starts unknown, single-bit
 # inputs are held low and wider inputs stay unknown except those named in --known, which come
-# from reset registers at the top level. After reset every single-bit output must be known,
-# except those named in --payload, which travel with data and are read only under a valid.
+# from reset registers at the top level. After reset every bit of every output must be known,
+# except the outputs named in --payload, which travel with data and are read only under a valid.
 def reset_check(args):
     platform = flow_home()
     out = args.out
@@ -64,10 +64,10 @@ def reset_check(args):
     for name, direction, width in port_list:
         kind = "reg" if direction == "input" else "wire"
         lines.append(f"  {kind} [{width - 1}:0] {name};")
-        if direction == "output" and width == 1 and name not in args.payload:
+        if direction == "output" and name not in args.payload:
             checked.append(name)
     if not checked:
-        fail(f"{args.top} has no single-bit output to check")
+        fail(f"{args.top} has no output to check")
     connections = ",\n".join(f"      .{name}({name})" for name, _, _ in port_list)
     lines += [f"  {args.top} dut (\n{connections}\n  );", "", "  integer errors = 0;", ""]
     lines.append("  initial begin")
