@@ -11,20 +11,24 @@ read_spef $spef
 set out $::env(AL1_REPORT_DIR)
 set block [ord::get_db_block]
 
-# cell and macro counts
-set physical_only [find_physical_only_masters]
+# cell and macro counts and area, fill and tap cells left out
+set dbu [$block getDbUnitsPerMicron]
 set cells 0
 set macros 0
+set area 0.0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
-  if {[lsearch -exact $physical_only $master] >= 0} {
+  if {[$master getType] in {CORE_SPACER CORE_WELLTAP}} {
     continue
   }
   incr cells
   if {[$master isBlock]} {
     incr macros
   }
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
 }
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
 
 # A signal net with two or more pins and no wire was left unrouted.
 set unrouted 0
@@ -41,6 +45,8 @@ foreach net [$block getNets] {
 set file [open $out/layout.rpt w]
 puts $file "cells $cells"
 puts $file "macros $macros"
+puts $file "cell_area [format %.1f $area]"
+puts $file "core_area [format %.1f $core_area]"
 puts $file "unrouted_nets $unrouted"
 foreach corner $::env(CORNERS) {
   foreach {check minmax} {setup max hold min} {

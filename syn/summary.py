@@ -9,6 +9,8 @@ SHOWN_PATHS = 10
 LAYOUT_FIELDS = [
     "cells",
     "macros",
+    "cell_area",
+    "core_area",
     "unrouted_nets",
     "wc_setup_slack",
     "wc_setup_tns",
@@ -116,13 +118,16 @@ def layout(args):
     unconstrained = read(folder / "unconstrained.rpt")
 
     print("after detailed routing, clock clk_i, times in ps")
-    for name in ("cells", "macros", "unrouted_nets"):
-        print(f"{name.replace('_', ' '):<24}{int(values[name]):>10}")
+    for name in ("cells", "macros"):
+        print(f"{name:<24}{int(values[name]):>10}")
+    row("cell area (um2)", values["cell_area"])
+    row("core area (um2)", values["core_area"])
+    print(f"{'unrouted nets':<24}{int(values['unrouted_nets']):>10}")
     print(f"{'router DRC violations':<24}{drc:>10}")
-    for name in LAYOUT_FIELDS[3:11]:
+    for name in LAYOUT_FIELDS[5:13]:
         label = name.replace("_", " ").replace("wc", "WC").replace("bc", "BC")
         row(label, values[name])
-    for name in LAYOUT_FIELDS[11:]:
+    for name in LAYOUT_FIELDS[13:]:
         print(f"{name.replace('_', ' '):<24}{int(values[name]):>10}")
 
     errors = []
@@ -130,7 +135,7 @@ def layout(args):
         errors.append("nets left unrouted")
     if drc > 0:
         errors.append("router DRC violations")
-    for name in LAYOUT_FIELDS[3:11]:
+    for name in LAYOUT_FIELDS[5:13]:
         if name.endswith("_slack") and values[name] < 0:
             errors.append(f"negative {name.replace('_', ' ')}")
     if unconstrained.strip():
