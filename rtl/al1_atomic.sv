@@ -447,6 +447,9 @@ module al1_atomic
   assign tag_free_index_o = c_op_i.link_index;
 
   // events
+  perf_event_t perf_d;
+  perf_event_t perf_q;
+
   always_comb begin
     logic [5:0] lanes;
     lanes = '0;
@@ -457,10 +460,22 @@ module al1_atomic
         if (|c_op_i.mask[4*k+:4]) lanes = lanes + 6'd1;
       end
     end
-    perf_o                = '0;
-    perf_o.lanes_combined = merge ? lanes : '0;
-    perf_o.reduce_sent    = sent_valid_i && sent_entry_i.kind == LINK_REDUCE;
+    perf_d                = '0;
+    perf_d.lanes_combined = merge ? lanes : '0;
+    perf_d.reduce_sent    = sent_valid_i && sent_entry_i.kind == LINK_REDUCE;
   end
+
+  // Register the events to keep the merge decision at C off the counter adders of the register
+  // block. The counters lag by one cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perf_q <= '0;
+    end else begin
+      perf_q <= perf_d;
+    end
+  end
+
+  assign perf_o = perf_q;
 
   logic unused_inputs;
   assign unused_inputs = ^{t_valid_i, t_op_i, c_op_i, ctrl_i, wd_index_i,
