@@ -173,7 +173,7 @@ gates: gates-reset
 	python3 dv/gates/gates.py netlist --netlist $(GATES_NETLIST) --top $(PNR_UNIT) \
 	  --out $(GATES_DIR)/netlist --macro-libs $(MACRO_LIBS)
 	@mkdir -p $(GATES_DIR)/top
-	$(VERILATOR) $(SIM_FLAGS) -j $(JOBS) --top-module tb_top -Mdir $(GATES_DIR)/top -o Vtb_top \
+	$(VERILATOR) $(SIM_BASE_FLAGS) -j $(JOBS) --top-module tb_top -Mdir $(GATES_DIR)/top -o Vtb_top \
 	  -f $(GATES_DIR)/netlist/sim.f > $(GATES_DIR)/top/build.log 2>&1 || \
 	  { echo "error: testbench build failed, see $(GATES_DIR)/top/build.log" >&2; exit 1; }
 	timeout $(TEST_TIMEOUT) $(GATES_DIR)/top/Vtb_top +verilator+seed+$(SEED) +verilator+rand+reset+2 \

@@ -156,9 +156,12 @@ def sim_netlist(args):
         fail(f"no module {args.top} in the mapped netlist")
     (out / "netlist.v").write_text(text)
 
-    # file list of the large build with the netlist in place of the unit
-    lines = []
+    # file list of the large build with the netlist in place of the unit and without the cover
+    # points, which read signals inside the units
+    lines = ["+define+AL1_GATES"]
     for line in (ROOT / "dv" / "sim_large.f").read_text().splitlines():
+        if line.strip() == "dv/tb/tb_cover.sv":
+            continue
         if line.strip() == "-f rtl/al1_large.f":
             for rtl_line in (ROOT / "rtl" / "al1_large.f").read_text().splitlines():
                 lines.append(str(out / "netlist.v") if rtl_line.strip() == f"rtl/{args.top}.sv"

@@ -207,6 +207,27 @@ module tb_top
       .l2_errors_i(l2_errors)
   );
 
+`ifdef AL1_GATES
+  // The monitor and the cover points read signals inside the units, which a synthesized netlist
+  // does not keep, so the gate-level run holds the monitor in reset and leaves the cover points
+  // out.
+  tb_epoch_monitor #(
+      .EpochW(EpochW),
+      .Waves (Waves),
+      .Mshrs (Mshrs),
+      .Ways  (Ways)
+  ) u_epoch_monitor (
+      .clk_i(clk),
+      .rst_ni(1'b0),
+      .epoch_i('0),
+      .wave_epoch_i('0),
+      .mshr_open_i('0),
+      .mshr_epoch_i('0),
+      .c_lookup_i(1'b0),
+      .c_way_valid_i('0),
+      .c_way_epoch_i('0)
+  );
+`else
   tb_epoch_monitor #(
       .EpochW(EpochW),
       .Waves (Waves),
@@ -232,6 +253,7 @@ module tb_top
       .clk_i (clk),
       .rst_ni(rst_n)
   );
+`endif
 
   // register port idle
   initial begin
