@@ -157,7 +157,7 @@ GATES_KNOWN ?= $(GATES_KNOWN_$(PNR_UNIT))
 # Payload outputs may stay unknown after reset. Each one travels under a valid of the same unit
 # or is read from a table at an index input that the check leaves unknown.
 GATES_PAYLOAD_al1_epoch_mgr := acq_cpl_o
-GATES_PAYLOAD_al1_mshr := a_fill_line_o c_fill_epoch_o c_fill_slot_o c_push_o
+GATES_PAYLOAD_al1_mshr := a_fill_line_o err_line_o c_fill_epoch_o c_fill_slot_o c_push_o
 GATES_PAYLOAD_al1_link := wd_index_o wd_src_o wd_done_index_o sent_tag_o sent_entry_o fill_o \
   d_rsp_data_o link_req_o link_wd_data_o link_wd_mask_o link_wd_last_o
 GATES_PAYLOAD ?= $(GATES_PAYLOAD_$(PNR_UNIT))
