@@ -152,11 +152,13 @@ synth: check-flow
 
 # One unit, or al1_top at reduced sizes, through the whole ORFS flow. PNR_UNIT names the top
 # module and PNR_PARAMS overrides its parameters, for example PNR_PARAMS="CmbEntries 4".
-# The run stops after synthesis when the unit is past PNR_MAX_CELLS.
+# The run stops after synthesis, with its timing before placement, when the unit is past
+# PNR_MAX_CELLS.
 PNR_UNIT ?= al1_epoch_mgr
 PNR_PARAMS ?=
 PNR_JOBS ?= 3
 PNR_MAX_CELLS ?= 40000
+COMBINING_UNITS := al1_top al1_atomic
 PNR_NAME = $(subst $(eval) ,_,$(strip $(PNR_UNIT) $(PNR_PARAMS)))
 PNR_DIR = $(BUILD_DIR)/pnr/$(PNR_NAME)
 ORFS_PNR = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
@@ -168,7 +170,8 @@ pnr: check-flow
 	@rm -rf $(PNR_DIR)/synth_timing && mkdir -p $(PNR_DIR)/synth_timing
 	AL1_BEFORE_PLACEMENT=1 $(ORFS_PNR) run RUN_SCRIPT=$(abspath syn/report.tcl) \
 	  RUN_LOG_NAME_STEM=al1_timing AL1_REPORT_DIR=$(abspath $(PNR_DIR)/synth_timing)
-	python3 syn/summary.py synth --max-cells $(PNR_MAX_CELLS) --cells-only $(PNR_DIR)/synth_timing
+	python3 syn/summary.py synth --before-layout --max-cells $(PNR_MAX_CELLS) \
+	  $(if $(filter $(COMBINING_UNITS),$(PNR_UNIT)),--combining) $(PNR_DIR)/synth_timing
 	$(ORFS_PNR) finish
 	@rm -rf $(PNR_DIR)/layout && mkdir -p $(PNR_DIR)/layout
 	$(ORFS_PNR) run RUN_SCRIPT=$(abspath syn/layout_report.tcl) RUN_LOG_NAME_STEM=al1_layout \
@@ -184,8 +187,12 @@ GATES_TEST ?= smoke
 GATES_KNOWN_al1_epoch_mgr := ctrl_i
 GATES_KNOWN_al1_mshr := cur_epoch_i
 GATES_KNOWN ?= $(GATES_KNOWN_$(PNR_UNIT))
-# the last flag of a write-data beat is registered with the data and read only with the valid
-GATES_PAYLOAD_al1_link := link_wd_last_o
+# Payload outputs may stay unknown after reset. Each one travels under a valid of the same unit
+# or is read from a table at an index input that the check leaves unknown.
+GATES_PAYLOAD_al1_epoch_mgr := acq_cpl_o
+GATES_PAYLOAD_al1_mshr := a_fill_line_o err_line_o c_fill_epoch_o c_fill_slot_o c_push_o
+GATES_PAYLOAD_al1_link := wd_index_o wd_src_o wd_done_index_o sent_tag_o sent_entry_o fill_o \
+  d_rsp_data_o link_req_o link_wd_data_o link_wd_mask_o link_wd_last_o
 GATES_PAYLOAD ?= $(GATES_PAYLOAD_$(PNR_UNIT))
 GATES_DIR = $(BUILD_DIR)/gates/$(PNR_NAME)
 GATES_NETLIST ?= $(PNR_DIR)/results/asap7/$(PNR_UNIT)/base/1_2_yosys.v
@@ -199,7 +206,7 @@ gates: gates-reset
 	python3 dv/gates/gates.py netlist --netlist $(GATES_NETLIST) --top $(PNR_UNIT) \
 	  --out $(GATES_DIR)/netlist --macro-libs $(MACRO_LIBS)
 	@mkdir -p $(GATES_DIR)/top
-	$(VERILATOR) $(SIM_FLAGS) -j $(JOBS) --top-module tb_top -Mdir $(GATES_DIR)/top -o Vtb_top \
+	$(VERILATOR) $(SIM_BASE_FLAGS) -j $(JOBS) --top-module tb_top -Mdir $(GATES_DIR)/top -o Vtb_top \
 	  -f $(GATES_DIR)/netlist/sim.f > $(GATES_DIR)/top/build.log 2>&1 || \
 	  { echo "error: testbench build failed, see $(GATES_DIR)/top/build.log" >&2; exit 1; }
 	timeout $(TEST_TIMEOUT) $(GATES_DIR)/top/Vtb_top +verilator+seed+$(SEED) +verilator+rand+reset+2 \

@@ -9,6 +9,8 @@ SHOWN_PATHS = 10
 LAYOUT_FIELDS = [
     "cells",
     "macros",
+    "cell_area",
+    "core_area",
     "unrouted_nets",
     "wc_setup_slack",
     "wc_setup_tns",
@@ -75,11 +77,6 @@ def synth(args):
     counts = fields(folder / "counts.rpt", ["cells", "macros"])
     print(f"{'cells':<24}{int(counts['cells']):>10}")
     print(f"{'macros':<24}{int(counts['macros']):>10}")
-    if args.max_cells is not None and counts["cells"] > args.max_cells:
-        fail(f"{int(counts['cells'])} cells, more than the {args.max_cells} a layout run takes")
-    if args.cells_only:
-        return 0
-
     endpoints = fields(folder / "endpoints.rpt", ["worst_slack", "tns", "failing_endpoints"])
     worst = paths(folder / "setup_paths.rpt")
     if abs(worst[0][0] - endpoints["worst_slack"]) > 0.5:
@@ -99,7 +96,10 @@ def synth(args):
         print("combining accumulate path")
         print(f"{slack:>10.1f}  {start} -> {end}")
 
-    if endpoints["failing_endpoints"] > 0:
+    if args.max_cells is not None and counts["cells"] > args.max_cells:
+        fail(f"{int(counts['cells'])} cells, more than the {args.max_cells} a layout run takes")
+    # before a layout run the figures are printed only, because placement resizes and buffers
+    if endpoints["failing_endpoints"] > 0 and not args.before_layout:
         print("error: setup timing fails at the slow corner", file=sys.stderr)
         return 2
     return 0
@@ -118,13 +118,16 @@ def layout(args):
     unconstrained = read(folder / "unconstrained.rpt")
 
     print("after detailed routing, clock clk_i, times in ps")
-    for name in ("cells", "macros", "unrouted_nets"):
-        print(f"{name.replace('_', ' '):<24}{int(values[name]):>10}")
+    for name in ("cells", "macros"):
+        print(f"{name:<24}{int(values[name]):>10}")
+    row("cell area (um2)", values["cell_area"])
+    row("core area (um2)", values["core_area"])
+    print(f"{'unrouted nets':<24}{int(values['unrouted_nets']):>10}")
     print(f"{'router DRC violations':<24}{drc:>10}")
-    for name in LAYOUT_FIELDS[3:11]:
+    for name in LAYOUT_FIELDS[5:13]:
         label = name.replace("_", " ").replace("wc", "WC").replace("bc", "BC")
         row(label, values[name])
-    for name in LAYOUT_FIELDS[11:]:
+    for name in LAYOUT_FIELDS[13:]:
         print(f"{name.replace('_', ' '):<24}{int(values[name]):>10}")
 
     errors = []
@@ -132,7 +135,7 @@ def layout(args):
         errors.append("nets left unrouted")
     if drc > 0:
         errors.append("router DRC violations")
-    for name in LAYOUT_FIELDS[3:11]:
+    for name in LAYOUT_FIELDS[5:13]:
         if name.endswith("_slack") and values[name] < 0:
             errors.append(f"negative {name.replace('_', ' ')}")
     if unconstrained.strip():
@@ -147,7 +150,7 @@ def main():
     stages = parser.add_subparsers(dest="stage", required=True)
     before = stages.add_parser("synth")
     before.add_argument("--max-cells", type=int)
-    before.add_argument("--cells-only", action="store_true")
+    before.add_argument("--before-layout", action="store_true")
     before.add_argument("--combining", action="store_true")
     before.add_argument("folder", type=Path)
     after = stages.add_parser("layout")
