@@ -52,13 +52,15 @@ module al1_rsp_buf
   localparam int unsigned Credits = RspLines * LinkBeats;
   localparam int unsigned CreditW = $clog2(Credits + 1);
   localparam int unsigned TagSpace = 1 << LinkIdxW;
-  localparam int unsigned States = RspLines + 1;
+  localparam int unsigned ReadyDepth = RspLines + 1;
+  localparam int unsigned ReadyCountW = $clog2(ReadyDepth + 1);
   localparam int unsigned StateSpace = 1 << RspIdxW;
   localparam int unsigned CountW = $clog2(MaxLinkBeats + 1);
 
-  // the extra state entry is a line without data, used only to complete a response that
-  // found no free line, so that its waiters get the error instead of hanging
-  localparam rsp_idx_t Phantom = rsp_idx_t'(RspLines);
+  // A response that holds no line, because it was cut off or took a beat beyond the credits, is
+  // kept as one bit per tag and offered as an error fill on this index, which has no data. One
+  // bit per tag is enough because a tag is not reused before its fill has passed C.
+  localparam rsp_idx_t NoLine = rsp_idx_t'(RspLines);
 
   typedef enum logic [1:0] {
     LINE_FREE    = 2'd0,
@@ -68,88 +70,100 @@ module al1_rsp_buf
   } line_state_e;
 
   // credits held by the L2
-  logic        [         CreditW-1:0]                              l2_credits_q;
-  logic        [         CreditW-1:0]                              l2_credits_d;
-  logic                                                            over_credit;
+  logic        [    CreditW-1:0]                              l2_credits_q;
+  logic        [    CreditW-1:0]                              l2_credits_d;
+  logic                                                       over_credit;
 
   // registered beat
-  logic                                                            in_valid_q;
-  logic                                                            in_over_q;
-  link_rsp_t                                                       in_q;
-  logic        [        LinkBits-1:0]                              in_data_q;
+  logic                                                       in_valid_q;
+  logic                                                       in_over_q;
+  link_rsp_t                                                  in_q;
+  logic        [   LinkBits-1:0]                              in_data_q;
 
   // line state
-  line_state_e                                                     state_q            [StateSpace];
-  logic        [          CountW-1:0]                              credited_q         [StateSpace];
-  logic        [        RspLines-1:0][LinkBeats-1:0][LinkBits-1:0] data_q;
+  line_state_e                                                state_q            [StateSpace];
+  logic        [     CountW-1:0]                              credited_q         [StateSpace];
+  logic        [   RspLines-1:0][LinkBeats-1:0][LinkBits-1:0] data_q;
+
+  // responses completed without a line
+  logic        [      Mshrs-1:0]                              lost_read_q;
+  logic        [  WriteTags-1:0]                              lost_write_q;
+  logic                                                       lost_queued_q;
+  logic                                                       lost_set;
+  link_tag_t                                                  lost_set_tag;
+  logic                                                       lost_any;
+  link_tag_t                                                  lost_pick;
+  logic                                                       lost_push;
 
   // assembly of the response in progress
-  logic                                                            asm_active_q;
-  link_tag_t                                                       asm_tag_q;
-  rsp_idx_t                                                        asm_line_q;
-  logic        [       LinkBeatW-1:0]                              asm_next_q;
-  logic                                                            asm_error_q;
-  logic                                                            asm_write;
+  logic                                                       asm_active_q;
+  link_tag_t                                                  asm_tag_q;
+  rsp_idx_t                                                   asm_line_q;
+  logic        [  LinkBeatW-1:0]                              asm_next_q;
+  logic                                                       asm_error_q;
+  logic                                                       asm_write;
 
   // acknowledgement held back one cycle behind the acknowledgement of a cut-off atomic
-  logic                                                            defer_valid_q;
-  link_tag_t                                                       defer_tag_q;
-  logic                                                            defer_error_q;
+  logic                                                       defer_valid_q;
+  link_tag_t                                                  defer_tag_q;
+  logic                                                       defer_error_q;
 
   // credit return
-  logic        [         CreditW-1:0]                              pending_q;
-  logic        [         CreditW-1:0]                              pending_d;
+  logic        [    CreditW-1:0]                              pending_q;
+  logic        [    CreditW-1:0]                              pending_d;
 
   // beat decode
-  logic                                                            tag_write;
-  logic        [        LinkIdxW-1:0]                              tag_index;
-  logic        [        TagSpace-1:0]                              read_known_all;
-  logic        [       WriteTags-1:0]                              write_ack_tags;
-  logic        [       WriteTags-1:0]                              write_data_tags;
-  logic        [        TagSpace-1:0]                              ack_known_all;
-  logic        [        TagSpace-1:0]                              data_known_all;
-  logic                                                            is_data;
-  logic                                                            is_last;
-  logic                                                            credited;
-  logic                                                            tag_known;
-  logic                                                            same_tag;
-  logic                                                            abort;
-  logic                                                            abort_move;
-  rsp_idx_t                                                        abort_line;
-  logic                                                            idle;
-  logic                                                            known;
-  logic                                                            start;
-  logic                                                            start_no_line;
-  logic                                                            cont;
-  logic                                                            stray_beat;
-  logic                                                            ack_ok;
-  logic                                                            accept;
-  logic                                                            complete;
-  logic                                                            drop;
-  logic                                                            real_free;
-  rsp_idx_t                                                        real_free_line;
-  rsp_idx_t                                                        beat_line;
-  logic                                                            beat_error;
-  logic                                                            write_beat;
-  logic        [          CountW-1:0]                              free_credits;
-  link_err_t                                                       abort_err_d;
-  link_err_t                                                       beat_err_d;
+  logic                                                       tag_write;
+  logic        [   LinkIdxW-1:0]                              tag_index;
+  logic        [   TagSpace-1:0]                              read_known_all;
+  logic        [  WriteTags-1:0]                              write_ack_tags;
+  logic        [  WriteTags-1:0]                              write_data_tags;
+  logic        [   TagSpace-1:0]                              ack_known_all;
+  logic        [   TagSpace-1:0]                              data_known_all;
+  logic                                                       is_data;
+  logic                                                       is_last;
+  logic                                                       credited;
+  logic                                                       tag_known;
+  logic                                                       same_tag;
+  logic                                                       abort;
+  logic                                                       abort_real;
+  logic                                                       shed;
+  logic                                                       idle;
+  logic                                                       known;
+  logic                                                       start;
+  logic                                                       cont;
+  logic                                                       stray_beat;
+  logic                                                       ack_ok;
+  logic                                                       accept;
+  logic                                                       complete;
+  logic                                                       complete_real;
+  logic                                                       complete_error;
+  logic                                                       drop;
+  logic                                                       real_free;
+  rsp_idx_t                                                   real_free_line;
+  rsp_idx_t                                                   beat_line;
+  logic                                                       beat_error;
+  logic                                                       write_beat;
+  logic        [     CountW-1:0]                              free_credits;
+  logic        [     CountW-1:0]                              cut_credits;
+  link_err_t                                                  abort_err_d;
+  link_err_t                                                  beat_err_d;
 
   // acknowledgements towards the write tracking
-  logic                                                            beat_ack;
-  logic                                                            beat_ack_error;
-  logic                                                            abort_ack;
-  logic                                                            emit_valid;
-  link_tag_t                                                       emit_tag;
-  logic                                                            emit_error;
+  logic                                                       beat_ack;
+  logic                                                       beat_ack_error;
+  logic                                                       abort_ack;
+  logic                                                       emit_valid;
+  link_tag_t                                                  emit_tag;
+  logic                                                       emit_error;
 
   // ready lines
-  logic                                                            ready_push;
-  fill_t                                                           ready_entry;
-  logic                                                            ready_full;
-  logic                                                            ready_empty;
-  logic                                                            fill_take;
-  logic        [$clog2(States+1)-1:0]                              ready_count_unused;
+  logic                                                       ready_push;
+  fill_t                                                      ready_entry;
+  logic                                                       ready_full;
+  logic                                                       ready_empty;
+  logic                                                       fill_take;
+  logic        [ReadyCountW-1:0]                              ready_count_unused;
 
   // over-credit check at the port
   assign over_credit = link_rsp_valid_i && l2_credits_q == '0;
@@ -214,21 +228,21 @@ module al1_rsp_buf
   // A beat within the credits that does not continue the response being assembled cuts that
   // response off, and is then classified as if nothing were being assembled. The cut-off tag no
   // longer counts as outstanding, although its wait bit clears only in the next cycle.
+  //
+  // A response that takes a beat beyond the credits gives up its line and goes on without data.
+  // Every line that completes then holds the credits of all its beats, so a beat 0 within the
+  // credits always finds a free line.
   always_comb begin
     same_tag = in_q.tag == asm_tag_q;
     cont = in_valid_q && is_data && asm_active_q && same_tag && in_q.beat == asm_next_q;
     abort = in_valid_q && asm_active_q && credited && !cont;
+    abort_real = abort && asm_line_q != NoLine;
+    shed = cont && !credited && asm_line_q != NoLine;
     idle = !asm_active_q || abort;
     known = tag_known && !(abort && same_tag);
     asm_write = asm_tag_q[LinkTagW-1];
 
-    // a cut-off response moves to the line without data when it can, so its own line is free
-    // for the next response at once
-    abort_move = abort && asm_line_q != Phantom && state_q[Phantom] == LINE_FREE;
-    abort_line = abort_move ? Phantom : asm_line_q;
-
     start = 1'b0;
-    start_no_line = 1'b0;
     stray_beat = 1'b0;
     ack_ok = 1'b0;
     beat_line = asm_line_q;
@@ -239,23 +253,24 @@ module al1_rsp_buf
         stray_beat = credited;
       end else if (idle && known) begin
         start = 1'b1;
-        if (real_free) begin
+        if (credited && real_free) begin
           beat_line = real_free_line;
-        end else if (abort_move) begin
+        end else if (credited && abort_real) begin
           beat_line = asm_line_q;
-        end else if (state_q[Phantom] == LINE_FREE && !(abort && asm_line_q == Phantom)) begin
-          beat_line = Phantom;
         end else begin
-          start = 1'b0;
-          start_no_line = 1'b1;
+          beat_line = NoLine;
         end
+      end else if (shed) begin
+        beat_line = NoLine;
       end
     end
     accept = start || cont;
     complete = accept && is_last;
+    complete_real = complete && beat_line != NoLine;
     drop = in_valid_q && !accept && !ack_ok;
-    beat_error = in_q.error || in_over_q || beat_line == Phantom;
-    write_beat = accept && credited && beat_line != Phantom;
+    beat_error = in_q.error || in_over_q || beat_line == NoLine;
+    complete_error = (cont && asm_error_q) || beat_error;
+    write_beat = accept && credited && beat_line != NoLine;
   end
 
   // assembly state
@@ -299,7 +314,7 @@ module al1_rsp_buf
     end
   end
 
-  // line states and credited beats
+  // line states and credited beats; the line of a response that will fail is freed at once
   assign fill_take = fill_valid_o && fill_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -309,18 +324,16 @@ module al1_rsp_buf
         credited_q[l] <= '0;
       end
     end else begin
-      for (int unsigned l = 0; l < States; l++) begin
+      for (int unsigned l = 0; l < RspLines; l++) begin
         if (d_rsp_free_i && d_rsp_line_i == rsp_idx_t'(l)) begin
           state_q[l] <= LINE_FREE;
           credited_q[l] <= '0;
         end
         if (fill_take && fill_o.line == rsp_idx_t'(l)) state_q[l] <= LINE_ISSUED;
-        if (abort_move && asm_line_q == rsp_idx_t'(l)) begin
+        if ((abort_real || shed) && asm_line_q == rsp_idx_t'(l)) begin
           state_q[l] <= LINE_FREE;
           credited_q[l] <= '0;
         end
-        if (abort && abort_line == rsp_idx_t'(l)) state_q[l] <= LINE_READY;
-        if (abort_move && Phantom == rsp_idx_t'(l)) credited_q[l] <= credited_q[asm_line_q];
         if (accept && beat_line == rsp_idx_t'(l)) begin
           state_q[l] <= complete ? LINE_READY : LINE_FILLING;
           credited_q[l] <= (start ? '0 : credited_q[l]) + CountW'(credited);
@@ -329,23 +342,63 @@ module al1_rsp_buf
     end
   end
 
-  // lines offered in completion order
-  assign ready_push = complete || abort;
+  // responses without a line
+  assign lost_set = abort || (complete && !complete_real);
+  assign lost_set_tag = abort ? asm_tag_q : in_q.tag;
 
   always_comb begin
-    if (abort) begin
-      ready_entry = '{tag: asm_tag_q, line: abort_line, error: 1'b1};
+    lost_any  = 1'b0;
+    lost_pick = '0;
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      if (!lost_any && lost_read_q[m]) begin
+        lost_any  = 1'b1;
+        lost_pick = read_tag(LinkIdxW'(m));
+      end
+    end
+    for (int unsigned t = 0; t < WriteTags; t++) begin
+      if (!lost_any && lost_write_q[t]) begin
+        lost_any  = 1'b1;
+        lost_pick = write_tag(LinkIdxW'(t));
+      end
+    end
+  end
+
+  // The ready queue has one entry beyond the lines, so it takes one lost response at a time, in
+  // a cycle in which no line completes.
+  assign lost_push = lost_any && !lost_queued_q && !complete_real;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_read_q   <= '0;
+      lost_write_q  <= '0;
+      lost_queued_q <= 1'b0;
     end else begin
-      ready_entry = '{
-          tag: in_q.tag,
-          line: beat_line,
-          error: (cont && asm_error_q) || beat_error
-      };
+      for (int unsigned m = 0; m < Mshrs; m++) begin
+        if (lost_push && lost_pick == read_tag(LinkIdxW'(m))) lost_read_q[m] <= 1'b0;
+        if (lost_set && lost_set_tag == read_tag(LinkIdxW'(m))) lost_read_q[m] <= 1'b1;
+      end
+      for (int unsigned t = 0; t < WriteTags; t++) begin
+        if (lost_push && lost_pick == write_tag(LinkIdxW'(t))) lost_write_q[t] <= 1'b0;
+        if (lost_set && lost_set_tag == write_tag(LinkIdxW'(t))) lost_write_q[t] <= 1'b1;
+      end
+      if (lost_push) lost_queued_q <= 1'b1;
+      else if (fill_take && fill_o.line == NoLine) lost_queued_q <= 1'b0;
+    end
+  end
+
+  // lines offered in completion order
+  assign ready_push = complete_real || lost_push;
+
+  always_comb begin
+    if (complete_real) begin
+      ready_entry = '{tag: in_q.tag, line: beat_line, error: complete_error};
+    end else begin
+      ready_entry = '{tag: lost_pick, line: NoLine, error: 1'b1};
     end
   end
 
   al1_fifo #(
-      .Depth(States),
+      .Depth(ReadyDepth),
       .Width($bits(fill_t))
   ) u_ready (
       .clk_i,
@@ -370,16 +423,19 @@ module al1_rsp_buf
   // credit return, one per cycle
   always_comb begin
     free_credits = '0;
-    for (int unsigned l = 0; l < States; l++) begin
+    cut_credits  = '0;
+    for (int unsigned l = 0; l < RspLines; l++) begin
       if (d_rsp_free_i && d_rsp_line_i == rsp_idx_t'(l)) free_credits = credited_q[l];
+      if ((abort_real || shed) && asm_line_q == rsp_idx_t'(l)) cut_credits = credited_q[l];
     end
   end
 
   assign link_rsp_credit_o = pending_q != '0;
 
   always_comb begin
-    pending_d = pending_q + CreditW'(free_credits) - CreditW'(link_rsp_credit_o);
-    if (in_valid_q && credited && !accept) pending_d = pending_d + 1'b1;
+    pending_d = pending_q + CreditW'(free_credits) + CreditW'(cut_credits)
+              - CreditW'(link_rsp_credit_o);
+    if (in_valid_q && credited && !write_beat) pending_d = pending_d + 1'b1;
   end
 
   // The last data beat of a returning atomic is also its acknowledgement for the write tracking,
@@ -387,7 +443,7 @@ module al1_rsp_buf
   // freed once its old line has passed C. An acknowledgement beat in that cycle waits in the
   // deferred register, which is empty again by the next data beat.
   assign beat_ack = ack_ok || (complete && tag_write);
-  assign beat_ack_error = ack_ok ? in_q.error || in_over_q : ready_entry.error;
+  assign beat_ack_error = ack_ok ? in_q.error || in_over_q : complete_error;
   assign abort_ack = abort && asm_write;
 
   always_comb begin
@@ -409,7 +465,7 @@ module al1_rsp_buf
     abort_err_d = '{valid: abort, cause: ERR_LINK_BEAT, located: 1'b1, tag: asm_tag_q};
     beat_err_d  = '{valid: 1'b0, cause: ERR_NONE, located: 1'b0, tag: in_q.tag};
     if (in_valid_q) begin
-      if (in_over_q || start_no_line) begin
+      if (in_over_q) begin
         beat_err_d.valid = 1'b1;
         beat_err_d.cause = ERR_LINK_CREDIT;
       end else if (stray_beat) begin
@@ -454,7 +510,7 @@ module al1_rsp_buf
     end
   end
 
-  `AL1_ASSERT_INIT(LinesFitIndex, States <= (1 << RspIdxW))
+  `AL1_ASSERT_INIT(LinesFitIndex, RspLines < (1 << RspIdxW))
   // a start beat never completes a line, so a cut-off and a completion never meet in one cycle
   `AL1_ASSERT_INIT(BeatsFitField, LinkBeats >= 2 && LinkBeats <= MaxLinkBeats)
   `AL1_ASSERT_INIT(TagsFitIndex, Mshrs <= TagSpace && WriteTags <= TagSpace)
@@ -466,10 +522,13 @@ module al1_rsp_buf
   `AL1_ASSERT(FillReadyWithValid, fill_ready_i |-> fill_valid_o)
   `AL1_ASSERT(FillStable, fill_valid_o && !fill_ready_i |=> fill_valid_o && $stable(fill_o))
   `AL1_ASSERT_KNOWN(FreeKnown, d_rsp_free_i)
-  `AL1_ASSERT(FreeIssuedLine,
-              d_rsp_free_i |-> 32'(d_rsp_line_i) < States && state_q[d_rsp_line_i] == LINE_ISSUED)
+  `AL1_ASSERT(
+      FreeIssuedLine,
+      d_rsp_free_i && d_rsp_line_i != NoLine |-> 32'(d_rsp_line_i) < RspLines && state_q[d_rsp_line_i] == LINE_ISSUED)
   `AL1_ASSERT_NEVER(ReadyOverflow, ready_push && ready_full)
-  `AL1_ASSERT(OfferedLineReady, fill_valid_o |-> state_q[fill_o.line] == LINE_READY)
+  `AL1_ASSERT(OfferedLineReady,
+              fill_valid_o && fill_o.line != NoLine |-> state_q[fill_o.line] == LINE_READY)
+  `AL1_ASSERT(NoLineFillFails, fill_valid_o && fill_o.line == NoLine |-> fill_o.error)
 
   // credit accounting
   `AL1_ASSERT(L2CreditsBounded, l2_credits_q <= CreditW'(Credits))
@@ -477,25 +536,43 @@ module al1_rsp_buf
   `AL1_ASSERT(NoPendingUnderflow, !(link_rsp_credit_o && pending_q == '0))
 
 `ifndef SYNTHESIS
-  logic [CreditW+2:0] held_sum;
+  logic [TagSpace-1:0] lost_read_all;
+  logic [TagSpace-1:0] lost_write_all;
+  logic [ CreditW+2:0] held_sum;
+
+  assign lost_read_all  = TagSpace'(lost_read_q);
+  assign lost_write_all = TagSpace'(lost_write_q);
+
   always_comb begin
     held_sum = (CreditW + 3)'(l2_credits_q) + (CreditW + 3)'(pending_q)
              + (CreditW + 3)'(in_valid_q && !in_over_q);
-    for (int unsigned l = 0; l < States; l++) begin
+    for (int unsigned l = 0; l < RspLines; l++) begin
       held_sum = held_sum + (CreditW + 3)'(credited_q[l]);
     end
   end
   `AL1_ASSERT(CreditsConserved, held_sum == (CreditW + 3)'(Credits))
+
+  // responses without a line
+  `AL1_ASSERT(
+      LostTagInRange,
+      lost_set |-> 32'(lost_set_tag[LinkIdxW-1:0]) < (lost_set_tag[LinkTagW-1] ? WriteTags : Mshrs))
+  `AL1_ASSERT_NEVER(
+      LostTagTwice,
+      lost_set && (lost_set_tag[LinkTagW-1] ? lost_write_all[lost_set_tag[LinkIdxW-1:0]] : lost_read_all[lost_set_tag[LinkIdxW-1:0]]))
 `endif
 
   // assembly
-  `AL1_ASSERT(AssemblyLineFilling, asm_active_q |-> state_q[asm_line_q] == LINE_FILLING)
+  `AL1_ASSERT(AssemblyLineFilling,
+              asm_active_q && asm_line_q != NoLine |-> state_q[asm_line_q] == LINE_FILLING)
   `AL1_ASSERT(DoneTagKnown, rsp_done_o |-> !$isunknown(rsp_done_tag_o))
   `AL1_ASSERT_NEVER(DoneWithAbortTag,
                     rsp_done_o && rsp_abort_o && rsp_done_tag_o == rsp_abort_tag_o)
   `AL1_ASSERT_NEVER(AbortWithCompletion, abort && complete)
   `AL1_ASSERT_NEVER(DeferredWithAbortAck, defer_valid_q && abort_ack)
   `AL1_ASSERT(DeferredOnlyWhenIdle, defer_valid_q |-> !asm_active_q)
-  `AL1_ASSERT(AbortLineFilling, abort |-> state_q[asm_line_q] == LINE_FILLING)
+  `AL1_ASSERT(AbortLineFilling, abort_real || shed |-> state_q[asm_line_q] == LINE_FILLING)
+  `AL1_ASSERT(CreditedStartHasLine, start && credited |-> beat_line != NoLine)
+  `AL1_ASSERT(LineHoldsEveryCredit,
+              complete_real |-> 32'(credited_q[beat_line]) + 1 == LinkBeats && credited)
 
 endmodule

@@ -20,11 +20,13 @@ module tb_al1_rsp_buf_case
   localparam int unsigned WriteBase = 2 ** LinkIdxW;
   localparam int unsigned Causes = 1 << $bits(err_cause_e);
   localparam int unsigned PhaseCycles = 500;
+  localparam rsp_idx_t NoLine = rsp_idx_t'(RspLines);
 
   // limits in cycles
   localparam longint AckLimit = 8;
   localparam longint ReleaseLimit = 16;
   localparam longint OfferLimit = 16;
+  localparam int unsigned LostIdleLimit = 5;
   localparam int unsigned CreditLimit = 8;
   localparam longint ReuseGap = 4;
   localparam longint WatchdogLimit = 2000;
@@ -59,7 +61,6 @@ module tb_al1_rsp_buf_case
     bit          data_error;
     bit          space;
     int unsigned held;
-    int unsigned lenient;
     line_data_t  data;
     rsp_idx_t    index;
     longint      done;
@@ -141,6 +142,7 @@ module tb_al1_rsp_buf_case
   response_t   current;
   int unsigned next_beat;
   int unsigned force_over;
+  bit          over_inside_only;
   bit          l2_in_order;
   bit          l2_pause;
   int unsigned gap_permille;
@@ -167,12 +169,15 @@ module tb_al1_rsp_buf_case
   bit          asm_active;
   int unsigned asm_next;
   link_tag_t   cut_tags          [        $];
+  link_tag_t   abort_tags        [        $];
   bit          stray_located     [        $];
   int unsigned lines_in_use;
   line_t       completed         [        $];
+  line_t       lost              [        $];
   line_t       accepted          [        $];
   ack_t        acks              [        $];
   bit          offer_pending;
+  int unsigned lost_idle;
   fill_t       offer_last;
 
   // stage A and data banks
@@ -187,9 +192,8 @@ module tb_al1_rsp_buf_case
   bit          bank_read;
   bit          bank_free;
 
-  // credits owed by the buffer: due promptly, or allowed at any time
+  // credits owed by the buffer
   int unsigned credits_due;
-  int unsigned credits_allowed;
   int unsigned credit_idle;
 
   int unsigned err_min           [   Causes];
@@ -214,6 +218,9 @@ module tb_al1_rsp_buf_case
   int unsigned count_error_lines;
   int unsigned count_blocked;
   int unsigned count_cuts;
+  int unsigned count_no_line;
+  int unsigned count_shed;
+  int unsigned count_double_cuts;
   int unsigned count_strays;
   int unsigned count_deferred;
 
@@ -302,20 +309,8 @@ module tb_al1_rsp_buf_case
     bit        found;
     response = issue_response(write, write && chance(atomic_permille), latency, found);
     if (!found) return 1'b0;
-    if (!response.ack && chance(cut_permille) && cut_allowed()) begin
-      response.cut = $urandom_range(LinkBeats - 1, 1);
-    end
+    if (!response.ack && chance(cut_permille)) response.cut = $urandom_range(LinkBeats - 1, 1);
     pending.push_back(response);
-    return 1'b1;
-  endfunction
-
-  // a random cut-off waits until no earlier one is still in the buffer
-  function automatic bit cut_allowed();
-    if (asm_active && assembling.cut) return 1'b0;
-    foreach (pending[i]) if (pending[i].cut != 0) return 1'b0;
-    if (sending && current.cut != 0) return 1'b0;
-    foreach (completed[i]) if (completed[i].cut) return 1'b0;
-    foreach (accepted[i]) if (accepted[i].cut) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -354,6 +349,16 @@ module tb_al1_rsp_buf_case
     end
   endfunction
 
+  // A beat beyond the credits is sent only where the buffer takes it into a response or as an
+  // acknowledgement, never as an unknown, stray or cutting beat. The random traffic sends it only
+  // inside a response, because it reaches the starts far more often.
+  function automatic bit over_allowed();
+    if (!current.known || current.cut != 0 || current.replay || current.first != 0) return 1'b0;
+    if (over_inside_only && (current.ack || next_beat == 0)) return 1'b0;
+    if (current.ack || next_beat == 0) return !asm_active;
+    return asm_active && assembling.tag == current.tag && next_beat == asm_next;
+  endfunction
+
   // inputs for one cycle, driven after the falling edge
   function automatic void drive();
     for (int unsigned i = 0; i < Mshrs; i++) read_out[i] = read_out_q[i];
@@ -371,7 +376,9 @@ module tb_al1_rsp_buf_case
     for (int unsigned w = 0; w < LinkBits / 32; w++) rsp_data[32*w+:32] = $urandom();
     if (!in_reset) begin
       if (!sending && !l2_pause) pick_response();
-      if (sending && !chance(gap_permille) && (l2_credits > 0 || force_over > 0)) begin
+      if (sending && !chance(
+              gap_permille
+          ) && (l2_credits > 0 || (force_over > 0 && over_allowed()))) begin
         beat_over = l2_credits == 0;
         if (beat_over) force_over--;
         else l2_credits--;
@@ -422,27 +429,29 @@ module tb_al1_rsp_buf_case
     tag_done_at[tag]  = now;
   endfunction
 
-  // the line being assembled is cut off by a beat within the credits that does not continue it
+  // A response that holds no line completes with the error flag and may be offered out of order.
+  function automatic void lose(line_t line);
+    line.error = 1'b1;
+    line.done  = now;
+    lost.push_back(line);
+  endfunction
+
+  // The line being assembled is cut off by a beat within the credits that does not continue it.
+  // Its line is freed and its credits are owed at once.
   function automatic void cut_off();
-    bit phantom_free;
-    phantom_free = 1'b1;
-    foreach (completed[i]) if (!completed[i].space) phantom_free = 1'b0;
-    foreach (accepted[i]) if (!accepted[i].space) phantom_free = 1'b0;
-    if (assembling.space && phantom_free) begin
-      // moved to the line without data, which returns the credits when it is freed
+    if (assembling.space) begin
       assembling.space = 1'b0;
       lines_in_use--;
-      assembling.lenient += assembling.held;
-      credits_allowed += assembling.held;
+      credits_due += assembling.held;
       assembling.held = 0;
     end
-    assembling.error = 1'b1;
-    assembling.done  = now;
-    assembling.cut   = 1'b1;
-    completed.push_back(assembling);
+    assembling.cut = 1'b1;
+    if (lost.size() != 0) count_double_cuts++;
+    lose(assembling);
     complete_tag(int'(assembling.tag));
     if (tag_atomic[assembling.tag]) acks.push_back('{tag: assembling.tag, error: 1'b1, at: now});
     cut_tags.push_back(assembling.tag);
+    abort_tags.push_back(assembling.tag);
     expect_error(ERR_LINK_BEAT, 1, 1);
     asm_active = 1'b0;
     count_cuts++;
@@ -505,29 +514,36 @@ module tb_al1_rsp_buf_case
             data_error: 1'b0,
             space: 1'b0,
             held: 0,
-            lenient: 0,
             data: '0,
             index: '0,
             done: 0,
             cut: current.cut != 0
         };
-        assembling.space = lines_in_use < RspLines;
+        // a start within the credits always finds a free line
+        assembling.space = !beat_over;
+        if (assembling.space && lines_in_use == RspLines)
+          fail("credited start with every line taken");
         if (assembling.space) lines_in_use++;
+        else count_no_line++;
         asm_active = 1'b1;
       end
       assembling.data[next_beat*LinkBits+:LinkBits] = current.data[next_beat*LinkBits+:LinkBits];
       asm_next = next_beat + 1;
       if (beat_over) begin
+        // the response gives up its line, and the credits of its earlier beats are owed at once
+        if (assembling.space) count_shed++;
+        if (assembling.space) begin
+          assembling.space = 1'b0;
+          lines_in_use--;
+          credits_due += assembling.held;
+          assembling.held = 0;
+        end
         assembling.error = 1'b1;
         expect_error(ERR_LINK_CREDIT, 1, 1);
       end else begin
-        // a line without its own space may return its credits at any time
-        if (assembling.space) begin
-          assembling.held++;
-        end else begin
-          assembling.lenient++;
-          credits_allowed++;
-        end
+        // a beat without a line of its own is not stored, so its credit is owed at once
+        if (assembling.space) assembling.held++;
+        else credits_due++;
         if (current.error) begin
           assembling.error = 1'b1;
           expect_error(ERR_LINK_DATA, int'(!assembling.data_error), 1);
@@ -542,10 +558,14 @@ module tb_al1_rsp_buf_case
     if (last && asm_active) begin
       asm_active = 1'b0;
       assembling.done = now;
-      completed.push_back(assembling);
+      if (assembling.space) completed.push_back(assembling);
+      else lose(assembling);
       complete_tag(tag);
-      if (tag_atomic[tag]) acks.push_back('{tag: current.tag, error: assembling.error, at: now});
-      if (assembling.error) count_error_lines++;
+      if (tag_atomic[tag]) begin
+        acks.push_back('{tag: current.tag, error: assembling.error || !assembling.space, at: now
+                       });
+      end
+      if (assembling.error || !assembling.space) count_error_lines++;
     end else if (last && !current.known && !current.replay) begin
       count_unknown++;
       free_tag(tag);
@@ -554,19 +574,36 @@ module tb_al1_rsp_buf_case
 
   function automatic void accept_fill();
     line_t head;
-    head = completed.pop_front();
-    if (fill.tag != head.tag || fill.error != head.error) begin
-      fail($sformatf(
-           "fill tag %h error %0b, expected tag %h error %0b",
-           fill.tag,
-           fill.error,
-           head.tag,
-           head.error
-           ));
-    end
-    foreach (accepted[i]) begin
-      if (accepted[i].index == fill.line) begin
-        fail($sformatf("fill names line %0d, which is not freed yet", fill.line));
+    int    found;
+    if (fill.line == NoLine) begin
+      found = -1;
+      foreach (lost[i]) if (lost[i].tag == fill.tag) found = i;
+      if (found < 0 || !fill.error) begin
+        fail($sformatf(
+             "fill of tag %h without a line, error %0b, not expected", fill.tag, fill.error));
+        return;
+      end
+      head = lost[found];
+      lost.delete(found);
+    end else begin
+      if (completed.size() == 0) begin
+        fail($sformatf("fill of tag %h on line %0d with no complete line", fill.tag, fill.line));
+        return;
+      end
+      head = completed.pop_front();
+      if (fill.tag != head.tag || fill.error != head.error) begin
+        fail($sformatf(
+             "fill tag %h error %0b, expected tag %h error %0b",
+             fill.tag,
+             fill.error,
+             head.tag,
+             head.error
+             ));
+      end
+      foreach (accepted[i]) begin
+        if (accepted[i].index == fill.line) begin
+          fail($sformatf("fill names line %0d, which is not freed yet", fill.line));
+        end
       end
     end
     head.index = fill.line;
@@ -578,14 +615,10 @@ module tb_al1_rsp_buf_case
   endfunction
 
   function automatic void free_line();
-    line_t       line;
-    int unsigned moved;
+    line_t line;
     line = accepted.pop_front();
     if (line.space) lines_in_use--;
     credits_due += line.held;
-    moved = line.lenient < credits_allowed ? line.lenient : credits_allowed;
-    credits_allowed -= moved;
-    credits_due += moved;
     bank_active = 1'b0;
   endfunction
 
@@ -615,7 +648,7 @@ module tb_al1_rsp_buf_case
       fail("fill offer withdrawn or changed before it was accepted");
     end
     if (fill_valid) begin
-      if (completed.size() == 0) fail("fill offered with no complete line");
+      if (completed.size() == 0 && lost.size() == 0) fail("fill offered with no complete line");
       else if (fill_ready) begin
         accept_fill();
         progress = 1'b1;
@@ -625,6 +658,12 @@ module tb_al1_rsp_buf_case
     offer_last = fill;
     if (!fill_valid && completed.size() != 0 && now - completed[0].done > OfferLimit) begin
       fail($sformatf("complete line of tag %h not offered", completed[0].tag));
+    end
+    // a response without a line may wait behind another one, but never with nothing offered
+    if (!fill_valid && lost.size() != 0) lost_idle++;
+    else lost_idle = 0;
+    if (lost_idle > LostIdleLimit) begin
+      fail($sformatf("response of tag %h without a line not offered", lost[0].tag));
     end
 
     // data banks
@@ -639,7 +678,6 @@ module tb_al1_rsp_buf_case
     // credits
     if (rsp_credit) begin
       if (credits_due > 0) credits_due--;
-      else if (credits_allowed > 0) credits_allowed--;
       else fail("credit returned with none owed");
       l2_credits++;
       if (l2_credits > Credits) fail($sformatf("L2 holds %0d credits", l2_credits));
@@ -684,7 +722,8 @@ module tb_al1_rsp_buf_case
 
     // responses seen whole or cut off
     if (rsp_abort) begin
-      if (cut_tags.size() == 0 || rsp_abort_tag != cut_tags[0]) begin
+      // cut-offs in consecutive cycles report the tag at once and the error a cycle later
+      if (abort_tags.size() == 0 || rsp_abort_tag != abort_tags.pop_front()) begin
         fail($sformatf("cut-off of tag %h, which was not cut off", rsp_abort_tag));
       end
       release_tag(rsp_abort_tag);
@@ -776,8 +815,8 @@ module tb_al1_rsp_buf_case
   endfunction
 
   function automatic bit busy();
-    return pending.size() != 0 || sending || completed.size() != 0 || accepted.size() != 0 ||
-        acks.size() != 0 || credits_due != 0;
+    return pending.size() != 0 || sending || completed.size() != 0 || lost.size() != 0 ||
+        accepted.size() != 0 || acks.size() != 0 || credits_due != 0;
   endfunction
 
   task automatic step();
@@ -798,19 +837,21 @@ module tb_al1_rsp_buf_case
   function automatic void model_reset();
     pending.delete();
     completed.delete();
+    lost.delete();
     accepted.delete();
     acks.delete();
     sending = 1'b0;
     asm_active = 1'b0;
     cut_tags.delete();
+    abort_tags.delete();
     stray_located.delete();
     force_over = 0;
     l2_credits = Credits;
     lines_in_use = 0;
     offer_pending = 1'b0;
+    lost_idle = 0;
     bank_active = 1'b0;
     credits_due = 0;
-    credits_allowed = 0;
     credit_idle = 0;
     for (int unsigned tag = 0; tag < Tags; tag++) begin
       free_tag(tag);
@@ -889,7 +930,7 @@ module tb_al1_rsp_buf_case
         if (tag_state[tag] != TAG_FREE) tags_busy = 1'b1;
       end
       if (++waited > WaitLimit) fail($sformatf("%s: traffic did not drain", where));
-    end while (busy() || credits_allowed != 0 || tags_busy);
+    end while (busy() || tags_busy);
     run(20);
     if (l2_credits != Credits) begin
       fail($sformatf(
@@ -914,6 +955,7 @@ module tb_al1_rsp_buf_case
     atomic_permille = 0;
     cut_permille = 0;
     issuing = 1'b0;
+    over_inside_only = 1'b0;
   endtask
 
   task automatic test_basic();
@@ -965,7 +1007,10 @@ module tb_al1_rsp_buf_case
     drain("burst after over-credit");
   endtask
 
-  // one beat beyond the credits inside a line
+  // One beat beyond the credits starts a response without a line while the next waits. One fill
+  // then frees a line, and the rest of the first response and the whole second one follow within
+  // the credits. A beat beyond the credits inside a line needs the L2 to run dry in the middle of
+  // a response, which the random traffic creates and counts.
   task automatic test_over_inside();
     directed_defaults();
     hold_fills = 1'b1;
@@ -975,10 +1020,7 @@ module tb_al1_rsp_buf_case
     run(10);
     hold_fills  = 1'b0;
     fill_budget = 1;
-    wait_until_blocked("over-credit inside a line", 1'b1);
-    if (next_beat == 0) fail("testbench: second response not started");
-    force_over = 1;
-    run(20);
+    run(40);
     drain("over-credit inside a line");
   endtask
 
@@ -1014,7 +1056,9 @@ module tb_al1_rsp_buf_case
   endtask
 
   // A response is cut off by a beat that does not continue it. The cut-off line completes with the
-  // error flag, and the beat is then taken as if nothing were assembled.
+  // error flag, and the beat is then taken as if nothing were assembled. In variant 10 two
+  // responses are cut off in a row while every other line waits for stage A, and the whole
+  // response that cuts off the second must still get a line.
   task automatic test_cut(int unsigned variant);
     response_t first;
     response_t second;
@@ -1022,7 +1066,7 @@ module tb_al1_rsp_buf_case
     string     where;
     where = $sformatf("cut-off %0d", variant);
     directed_defaults();
-    if (variant == 9) begin
+    if (variant inside {9, 10}) begin
       hold_fills = 1'b1;
       issue_reads(RspLines - 1, where);
     end
@@ -1060,9 +1104,15 @@ module tb_al1_rsp_buf_case
         void'(inject_unknown(1'b0, 0));
         pending[$].first = 1;
       end
+      10: begin
+        second = issue_response(1'b0, 1'b0, 0, found);
+        second.cut = 1;
+        pending.push_back(second);
+        issue_reads(2, where);
+      end
       default: ;
     endcase
-    if (variant == 9) begin
+    if (variant inside {9, 10}) begin
       wait_until_blocked(where, 1'b1);
       run(20);
     end
@@ -1077,6 +1127,7 @@ module tb_al1_rsp_buf_case
     error_permille = 30;
     atomic_permille = 300;
     cut_permille = 20;
+    over_inside_only = 1'b1;
     for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
       if (cycle % PhaseCycles == 0) begin
         fill_permille = 50 + 950 * $urandom_range(3) / 3;
@@ -1086,6 +1137,7 @@ module tb_al1_rsp_buf_case
         write_permille = 50 * $urandom_range(6);
         latency_max = chance(500) ? 8 : 120;
         hold_fills = chance(250);
+        force_over = chance(500) ? $urandom_range(2, 1) : 0;
       end
       // a held phase lets the buffer run full, then releases it
       if (cycle % PhaseCycles == PhaseCycles / 4) hold_fills = 1'b0;
@@ -1120,6 +1172,9 @@ module tb_al1_rsp_buf_case
     count_error_lines = 0;
     count_blocked = 0;
     count_cuts = 0;
+    count_no_line = 0;
+    count_shed = 0;
+    count_double_cuts = 0;
     count_strays = 0;
     count_deferred = 0;
     hold_fills = 1'b0;
@@ -1145,7 +1200,7 @@ module tb_al1_rsp_buf_case
     test_over_ack();
     $display("tb_al1_rsp_buf LinkBytes=%0d cycle %0d: reset", LinkBytes, now);
     test_reset();
-    for (int unsigned variant = 0; variant < 10; variant++) begin
+    for (int unsigned variant = 0; variant < 11; variant++) begin
       $display("tb_al1_rsp_buf LinkBytes=%0d cycle %0d: cut-off %0d", LinkBytes, now, variant);
       test_cut(variant);
     end
@@ -1153,9 +1208,10 @@ module tb_al1_rsp_buf_case
     test_random();
 
     $display(
-        "tb_al1_rsp_buf LinkBytes=%0d: %0d beats, %0d fills, %0d acks, %0d unknown, %0d error lines, %0d cycles out of credits, %0d cut-offs, %0d stray beats, %0d deferred acks",
+        "tb_al1_rsp_buf LinkBytes=%0d: %0d beats, %0d fills, %0d acks, %0d unknown, %0d error lines, %0d cycles out of credits, %0d cut-offs, %0d of them behind another, %0d starts without a line, %0d lines given up, %0d stray beats, %0d deferred acks",
         LinkBytes, count_beats, count_fills, count_acks, count_unknown, count_error_lines,
-        count_blocked, count_cuts, count_strays, count_deferred);
+        count_blocked, count_cuts, count_double_cuts, count_no_line, count_shed, count_strays,
+        count_deferred);
     for (int unsigned c = 0; c < Causes; c++) begin
       if (err_seen[c] != 0) begin
         $display("tb_al1_rsp_buf LinkBytes=%0d: %0d %s events", LinkBytes, err_seen[c],
@@ -1163,7 +1219,7 @@ module tb_al1_rsp_buf_case
       end
     end
     if (count_fills < Cycles / 20 || count_acks < Cycles / 50 || count_unknown == 0 ||
-        count_error_lines == 0 || count_blocked == 0 || count_cuts < 20 || count_strays == 0 ||
+        count_error_lines == 0 || count_blocked == 0 || count_cuts < 20 || count_double_cuts == 0 || count_no_line == 0 || count_shed == 0 || count_strays == 0 ||
         count_deferred == 0) begin
       fail("random traffic too thin to test the buffer");
     end
@@ -1171,8 +1227,10 @@ module tb_al1_rsp_buf_case
   end
 
   // beats beyond the credits cannot come from a legal L2, so they are covered here only
-  cov_sr5_overcredit: cover property (@(posedge clk_i) disable iff (!rst_n) u_dut.over_credit);
-  cov_err_link_credit: cover property (@(posedge clk_i) disable iff (!rst_n)
+  cov_sr5_overcredit :
+  cover property (@(posedge clk_i) disable iff (!rst_n) u_dut.over_credit);
+  cov_err_link_credit :
+  cover property (@(posedge clk_i) disable iff (!rst_n)
       u_dut.beat_err_o.valid && u_dut.beat_err_o.cause == ERR_LINK_CREDIT);
 
 endmodule
