@@ -531,6 +531,14 @@ The L2 starts with ``RspLines * LinkBeats`` response credits (12 in the large bu
 small). The credit of a data beat is returned when its line is freed, and the credit of an
 acknowledgement or a dropped beat is returned at once. Credits go back one per cycle.
 
+A response that will complete with the error flag because it lost beats keeps no line. It is
+assembled on index ``RspLines``, which has no data, and its beats within the credits return their
+credits at once. When it completes, or is cut off, its tag is set in a vector of one bit per read
+tag and one per write tag. The lowest set bit is pushed into the ready queue as an error fill on
+index ``RspLines``, in a cycle in which no line completes and while no such fill is already
+queued, so the queue needs only one entry beyond the lines. A tag is not reused before its fill
+has passed C, so the vector never loses a response however many are cut off in a row.
+
 .. list-table::
    :header-rows: 1
    :widths: 35 65
@@ -538,22 +546,19 @@ acknowledgement or a dropped beat is returned at once. Credits go back one per c
    * - Beat
      - Handling
    * - beat within the credits that does not continue the response being assembled
-     - The response is cut off. It is queued as a fill with the error flag on the extra line
-       without data when that line is free, taking its credited beat count along, so its own line
-       is free for this beat. Otherwise it stays on its own line. ``LINK_BEAT`` is reported with
-       the tag of the cut-off response, and the beat is classified again as if nothing were being
-       assembled.
+     - The response is cut off. Its line is freed and the credits of its beats are returned, so
+       the line can take this beat, and its tag goes to the vector of responses without a line.
+       ``LINK_BEAT`` is reported with the tag of the cut-off response, and the beat is classified
+       again as if nothing were being assembled.
    * - data beat within the credits with a nonzero index while nothing is assembled
      - The beat is dropped, its credit is returned and ``LINK_BEAT`` is reported.
    * - unknown tag
      - The beat is dropped, its credit is returned and ``LINK_TAG`` is reported.
    * - arrives while the L2 holds no credit
      - No credit is returned, the data are not stored and ``LINK_CREDIT`` is reported. A data
-       response with such a beat completes with the error flag, and such an acknowledgement counts
-       as an error acknowledgement.
-   * - data response that starts while every line is taken
-     - The response is assembled into one extra line without data and completes with the error
-       flag, so its waiters do not hang.
+       response with such a beat gives up its line, returns the credits of its earlier beats and
+       completes with the error flag without a line. Such an acknowledgement counts as an error
+       acknowledgement.
    * - error flag set
      - ``LINK_DATA`` or ``LINK_ACK`` is reported. A data response installs nothing and returns the
        error to every waiter.

@@ -4,7 +4,7 @@ Design review
 The microarchitecture was reviewed before design work by reviewers who had only the requirements
 and the plan. They worked concrete cases through it and reported only faults they could show with
 a failing case. A second review of the plan added the findings SR-1 to SR-5, and a review of the
-running block added RR-1 to RR-6. The table keeps each finding, its severity, the fix now in the
+running block added RR-1 to RR-9. The table keeps each finding, its severity, the fix now in the
 design and the test that covers it. A test named here fails without its fix unless the row says
 otherwise.
 
@@ -205,3 +205,34 @@ otherwise.
        back until a beat really arrives with no buffer space.
      - ``overcredit``, a known issue on both builds (the small build cannot use up the L2's real
        credits, and the large build sees an error the reference model does not expect)
+   * - RR-7
+     - The load that follows a cut-off response was sent, and the test then waited for the
+       wave's loads in the reference model. The model queues a load only when the front side
+       accepts it, so the wait ended before the load was accepted, and the check of a new L2 read
+       failed although the load went on to miss and read the L2.
+     - low
+     - None needed in the design, which installs nothing on an error fill. The test waits for
+       every load it sends to be accepted before it waits for the responses.
+     - ``link_beat_break``
+   * - RR-8
+     - A response that took a beat beyond the credits kept its line, which then held fewer credits
+       than beats. The L2 could later send beat 0 of another response within its credits while
+       every line was taken, and that response completed with the error flag although it lost no
+       beat.
+     - moderate
+     - A response gives up its line at its first beat beyond the credits and returns the credits
+       of its earlier beats. Every line that completes holds the credits of all its beats, so a
+       beat 0 within the credits always finds a free line (assertion ``CreditedStartHasLine``).
+     - ``overcredit``, ``tb_al1_rsp_buf`` (beats beyond the credits at a response start and, in
+       random traffic, inside a response)
+   * - RR-9
+     - The response buffer kept one extra line without data for cut-off responses. A second
+       cut-off while the fill of the first still waited for stage A kept its own line. A response
+       that then started while every line was taken completed with the error flag, or was dropped
+       when the extra line was taken too, and its loads never returned.
+     - serious
+     - A cut-off response frees its line and returns its credits at once. Every response without a
+       line is kept as one bit per read or write tag and offered to stage A as an error fill
+       without data, so any number of them can wait and every response that starts completes.
+     - ``link_beat_break_double`` (a chain of cut-offs in consecutive cycles under stores to
+       resident lines), ``tb_al1_rsp_buf`` cut-off case 10 and random cut-offs in a row

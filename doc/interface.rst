@@ -437,18 +437,24 @@ is lost. The terms below are used in the table.
 
 A cut-off response is handled like any data response with the error flag. Every load and
 returning atomic waiting for it gets the error flag, nothing is installed, and the MSHR of a read
-or the write tag of an atomic is freed as for any error fill. Its buffer space is freed, and one
-credit is returned for each of its beats that was received within the credits, when that space is
-free again. A cut-off returning atomic counts as acknowledged with the error flag. Because the
-cut-off tag is no longer outstanding, a beat with that tag that arrives from the cutting beat on,
-until the tag is used by a new request, is dropped. Beat 0 reports ``ERR_LINK_TAG`` and any other
-beat ``ERR_LINK_BEAT`` with line 0. Responses that are not cut off carry on normally.
+or the write tag of an atomic is freed as for any error fill. Its buffer space is freed at once,
+and one credit is returned for each of its beats that was received within the credits. A cut-off
+returning atomic counts as acknowledged with the error flag. Because the cut-off tag is no longer
+outstanding, a beat with that tag that arrives from the cutting beat on, until the tag is used by
+a new request, is dropped. Beat 0 reports ``ERR_LINK_TAG`` and any other beat ``ERR_LINK_BEAT``
+with line 0. Responses that are not cut off carry on normally.
 
-The buffer keeps one extra line without data. A cut-off response moves there when it is free, so
-its own line can take the next response in the same cycle. When two responses are cut off before
-the fill of the first has passed stage A, the second keeps its line until its own fill has passed.
-A data response that then starts while every line is taken completes with the error flag, and if
-the extra line is also taken it is dropped with ``ERR_LINK_CREDIT``.
+A data response that takes a beat beyond the credits gives up its buffer space at that beat. The
+credits of its earlier beats are returned, and its later beats are taken without their data, with
+their credits returned at once. A response whose beat 0 is beyond the credits holds no space from
+the start. Every line in the buffer therefore holds the credits of all of its beats, and a data
+response whose beat 0 is within the credits always finds a free line.
+
+Every data response that starts completes exactly once, with its last beat or when it is cut off,
+and every beat within the credits returns exactly one credit. A response without buffer space
+(cut off, or with a beat beyond the credits) is passed on as an error fill without data. Any
+number of these can wait for stage A at once, one per read or returning atomic at most, so cut-offs
+in quick succession are handled like a single one.
 
 Duties of the L2
 ~~~~~~~~~~~~~~~~
@@ -482,6 +488,8 @@ entered the pipeline.
 A faulty response beat sets the sticky error status with ``ERR_LINK_TAG``, ``ERR_LINK_CREDIT`` or
 ``ERR_LINK_BEAT`` as given under Faulty beats, and raises ``irq_o`` when the interrupt is enabled.
 A line that lost a beat, or was cut off, completes with the error flag to every waiting load.
+A fill with the error flag never installs its line. A line that was not resident before therefore
+misses on its next load and is read from the L2 again.
 
 Targets
 -------

@@ -691,6 +691,8 @@ module tb_l2_model
   int unsigned                cuts_injected = 0;
   link_tag_t                  last_cut_tag;
   line_addr_t                 last_cut_line;
+  bit                         rsp_paused = 1'b0;
+  int unsigned                chain_left = 0;
   bit                         lone_armed = 1'b0;
   bit                         lone_known;
   line_addr_t                 lone_line;
@@ -725,6 +727,30 @@ module tb_l2_model
     return cut_armed;
   endfunction
 
+  // No beat is sent while paused, so that responses pile up for a chain of cuts.
+  task automatic pause_responses(bit pause);
+    rsp_paused = pause;
+  endtask
+
+  // Each of the next count read responses is cut after its first beat by beat 0 of another
+  // ready read response, so the cuts follow each other in consecutive cycles.
+  task automatic cut_chain(int unsigned count);
+    chain_left = count;
+  endtask
+
+  function automatic bit chain_pending();
+    return chain_left != 0;
+  endfunction
+
+  function automatic int unsigned ready_read_responses();
+    int unsigned count = 0;
+    foreach (responses[i]) begin
+      if (responses[i].send_at <= cycle && !responses[i].tag[LinkTagW-1] && !responses[i].error)
+        count++;
+    end
+    return count;
+  endfunction
+
   function automatic bit lone_pending();
     return lone_armed;
   endfunction
@@ -751,7 +777,7 @@ module tb_l2_model
     beats_sent++;
   endfunction
 
-  function automatic void forget_current();
+  function automatic void forget_current(line_addr_t line);
     current_active = 1'b0;
     if (tag_busy.exists(current.tag)) begin
       if (tag_busy[current.tag] > 1) tag_busy[current.tag]--;
@@ -759,8 +785,17 @@ module tb_l2_model
     end
     cut_armed     = 1'b0;
     last_cut_tag  = current.tag;
-    last_cut_line = cut_line;
+    last_cut_line = line;
     cuts_injected++;
+  endfunction
+
+  // switches from the current response to a ready one, whose beat 0 then cuts it off
+  function automatic void switch_to(int pick, line_addr_t line);
+    forget_current(line);
+    current = responses[pick];
+    responses.delete(pick);
+    current_active = 1'b1;
+    current_beat   = 0;
   endfunction
 
   // Returns 1 when it has used this cycle of the response channel. A switch to another ready
@@ -785,6 +820,23 @@ module tb_l2_model
       return 1'b1;
     end
 
+    if (chain_left != 0 && current_active && current.is_data && current_beat == 1 &&
+        !current.tag[LinkTagW-1] && read_line_of.exists(current.tag) && rsp_credits > 0) begin
+      pick = -1;
+      foreach (responses[i]) begin
+        if (responses[i].send_at <= cycle && !responses[i].tag[LinkTagW-1] &&
+            !responses[i].error) begin
+          pick = i;
+          break;
+        end
+      end
+      if (pick >= 0) begin
+        chain_left--;
+        switch_to(pick, read_line_of[current.tag]);
+        return 1'b0;
+      end
+    end
+
     if (!cut_armed || !current_active || !current.is_data || current_beat != cut_after) return 1'b0;
     if (current.tag[LinkTagW-1] || !read_line_of.exists(current.tag)) return 1'b0;
     if (read_line_of[current.tag] != cut_line) return 1'b0;
@@ -805,11 +857,7 @@ module tb_l2_model
           return 1'b1;
         end
         if (pick >= 0) begin
-          forget_current();
-          current = responses[pick];
-          responses.delete(pick);
-          current_active = 1'b1;
-          current_beat   = 0;
+          switch_to(pick, cut_line);
           return 1'b0;
         end
         // nothing to switch to in time: cut with an unknown tag instead
@@ -825,7 +873,7 @@ module tb_l2_model
         stage_fault_beat(current.tag, wrong, 1'b0, current.tag);
       end
     endcase
-    forget_current();
+    forget_current(cut_line);
     return 1'b1;
   endfunction
 
@@ -839,6 +887,7 @@ module tb_l2_model
 
     stage_valid   = 1'b0;
     stage_unknown = 1'b0;
+    if (rsp_paused) return;
     if (beat_fault_step()) return;
 
     if (!current_active) begin

@@ -553,7 +553,8 @@ endtask
 // Beats beyond the credits. The L2 model believes it holds two more response credits than the
 // L1 granted. The response port is held not ready and a stream of stores to resident lines takes
 // stage A and the data banks, so the fills drain slower than the misses return and the L2 runs
-// out of real credits.
+// out of real credits. Every other round stores to two lines only, because stores to more lines
+// than the write-combining entries wait at stage A for an entry and leave it to the fills.
 task automatic test_overcredit();
   int unsigned errors_before;
   int unsigned misses = (Mshrs < 48) ? Mshrs : 48;
@@ -577,7 +578,8 @@ task automatic test_overcredit();
     start = u_ref.cycle;
     for (int unsigned n = 0; u_l2.overcredit_pending() && u_ref.cycle - start < 2000; n++) begin
       while (u_coal.queued() > 4) @(posedge clk);
-      void'(send_store(n % Waves, warm[n%warm.size()], lane_bytes(lane_mask_t'($urandom()) | 1)));
+      void'(send_store(n % Waves, warm[n%(round%4 < 2 ? warm.size() : 2)],
+                       lane_bytes(lane_mask_t'($urandom()) | 1)));
     end
     u_coal.set_backpressure(0, 0, 0, 0);
     wait_quiet();

@@ -24,6 +24,8 @@ longint link_req_valid_cycles = 0;
 longint link_req_taken_cycles = 0;
 bit link_background_on = 0;
 line_addr_t link_pool[$];
+line_addr_t link_cut_lines[$];
+bit link_storing = 0;
 
 // A lost beat makes its line's waiting loads fail. The strict load error check of the reference
 // model is told about it as if an error fill had arrived.
@@ -31,6 +33,7 @@ always @(posedge clk) begin
   if (u_l2.cuts_injected != link_cuts_seen) begin
     link_cuts_seen = u_l2.cuts_injected;
     u_ref.error_fill_at[u_l2.last_cut_line] = u_ref.cycle;
+    link_cut_lines.push_back(u_l2.last_cut_line);
   end
   if (u_l2.overcredits_injected != link_beyond_seen) begin
     link_beyond_seen = u_l2.overcredits_injected;
@@ -120,6 +123,7 @@ task automatic link_beat_round(link_fault_e fault, int unsigned round);
   int unsigned lone_before = u_l2.lone_beats_injected;
   int unsigned reads_before;
   longint unsigned start;
+  longint unsigned last;
   link_tag_t tag;
   string what = $sformatf("round %0d fault %s", round, fault.name());
 
@@ -131,7 +135,7 @@ task automatic link_beat_round(link_fault_e fault, int unsigned round);
   if (cut) u_l2.cut_response(x, int'(fault), $urandom_range(LinkBeats - 1, 1));
   if (fault == FAULT_LONE_UNKNOWN) u_l2.send_lone_beat(1'b0, '0, $urandom_range(MaxLinkBeats - 1, 1));
   for (int unsigned w = 0; w < waiters; w++) begin
-    void'(send_load(w, x, w == 0 ? '1 : lane_bytes(lane_mask_t'($urandom()) | 1)));
+    last = send_load(w, x, w == 0 ? '1 : lane_bytes(lane_mask_t'($urandom()) | 1));
   end
   if (fault == FAULT_LONE_KNOWN) begin
     start = u_ref.cycle;
@@ -149,6 +153,7 @@ task automatic link_beat_round(link_fault_e fault, int unsigned round);
     u_ref.fail($sformatf("%s: the L2 model never sent the faulty beat", what));
     return;
   end
+  if (waiters != 0) wait_accepted(last);
   link_wait_waves_done(waiters, what);
   for (int unsigned w = 0; w < waiters; w++) begin
     int unsigned got = link_error_rsp[w] - errors_before[w];
@@ -170,11 +175,13 @@ task automatic link_beat_round(link_fault_e fault, int unsigned round);
   endcase
   regs_clear_errors();
 
-  // a cut line was installed nowhere, so the next load reads L2 again
+  // A cut line was installed nowhere, so the next load reads L2 again. Each load is waited for
+  // until accepted, because the reference model queues it only then.
   if (waiters == 0) return;
   reads_before = regs_reads_to(x);
-  void'(send_load(0, x));
-  if (waiters > 1) void'(send_load(1, x, lane_bytes(32'h8000_0001)));
+  last = send_load(0, x);
+  if (waiters > 1) last = send_load(1, x, lane_bytes(32'h8000_0001));
+  wait_accepted(last);
   link_wait_waves_done(waiters, what);
   if (cut && regs_reads_to(x) == reads_before) begin
     u_ref.fail($sformatf("%s: the load after the cut response of %h did not read L2", what, x));
@@ -223,6 +230,129 @@ task automatic link_test_beat_break();
   end
   regs_settle();
   apb_expect(ApbErrStatus, 0, " after the faults");
+  u_ref.strict_load_errors = 0;
+endtask
+
+// partial stores to two resident lines, until told to stop
+task automatic link_store_stream(line_addr_t first, line_addr_t second);
+  for (int unsigned n = 0; link_storing; n++) begin
+    if (u_coal.queued() > 3) begin
+      @(posedge clk);
+      continue;
+    end
+    void'(send_store(n % Waves, n % 2 ? second : first, lane_bytes(lane_mask_t'($urandom()) | 1)));
+  end
+endtask
+
+// One load waits on each line of a burst of misses. Their responses are held until all are
+// ready, and then each of the first ones is cut off after one beat by beat 0 of the next, in
+// consecutive cycles. Stores to resident lines keep stage A busy meanwhile, so the fills of the
+// cut lines are still waiting when the next cuts arrive and a later response starts.
+task automatic link_test_beat_break_double();
+  int unsigned chain = 2 * RspLines + 4;
+  int unsigned misses = chain + 2;
+  line_addr_t warm[$];
+  line_addr_t lines[$];
+  int unsigned reads_before[$];
+  int unsigned errors_before;
+  int unsigned cuts_before;
+  longint unsigned start;
+  longint unsigned last;
+  logic [ApbDataW-1:0] status;
+  logic [ApbDataW-1:0] info;
+  logic [ApbDataW-1:0] lo;
+  logic [ApbDataW-1:0] hi;
+  line_addr_t recorded;
+  bit cut_seen;
+  string what;
+
+  for (int unsigned i = 0; i < 2; i++) warm.push_back(line_at(28 + i, 1));
+  u_l2.set_fixed_latency(10);
+  foreach (warm[i]) void'(send_load(0, warm[i]));
+  wait_quiet();
+  u_ref.allow_load_error   = 1;
+  u_ref.strict_load_errors = 1;
+
+  for (int unsigned round = 0; round < 3; round++) begin
+    what = $sformatf("round %0d", round);
+    regs_clear_errors();
+    lines.delete();
+    link_cut_lines.delete();
+    errors_before = u_ref.error_responses;
+    cuts_before = u_l2.cuts_injected;
+
+    // misses held at the L2 until every response is ready
+    u_l2.set_fixed_latency(20 + 10 * round);
+    u_l2.pause_responses(1'b1);
+    for (int unsigned i = 0; i < misses; i++) begin
+      lines.push_back(fresh_line());
+      last = send_load(i % Waves, lines[i]);
+    end
+    wait_accepted(last);
+    start = u_ref.cycle;
+    while (u_l2.ready_read_responses() < misses && u_ref.cycle - start < 2000) @(posedge clk);
+    if (u_l2.ready_read_responses() < misses) begin
+      u_ref.fail($sformatf("%s: only %0d of %0d read responses ready at the L2", what,
+                           u_l2.ready_read_responses(), misses));
+    end
+
+    // the chain of cuts under a stream of stores
+    link_storing = 1'b1;
+    fork
+      link_store_stream(warm[0], warm[1]);
+    join_none
+    wait_cycles(4);
+    u_l2.cut_chain(chain);
+    u_l2.pause_responses(1'b0);
+    start = u_ref.cycle;
+    while (u_l2.chain_pending() && u_ref.cycle - start < 2000) @(posedge clk);
+    link_storing = 1'b0;
+    if (u_l2.chain_pending()) u_ref.fail($sformatf("%s: the L2 model did not finish the cuts", what));
+    link_wait_waves_done(Waves, what);
+
+    // one error for each cut line, and nothing else
+    if (u_l2.cuts_injected - cuts_before != chain) begin
+      u_ref.fail($sformatf("%s: %0d cuts, expected %0d", what, u_l2.cuts_injected - cuts_before,
+                           chain));
+    end
+    if (u_ref.error_responses - errors_before != chain) begin
+      u_ref.fail($sformatf("%s: %0d load responses with error for %0d cut lines", what,
+                           u_ref.error_responses - errors_before, chain));
+    end
+    regs_settle();
+    apb_read(ApbErrStatus, status);
+    apb_read(ApbErrInfo, info);
+    apb_read(ApbErrLineLo, lo);
+    apb_read(ApbErrLineHi, hi);
+    recorded = line_addr_t'({hi[8:0], lo});
+    cut_seen = 1'b0;
+    foreach (link_cut_lines[i]) if (link_cut_lines[i] == recorded) cut_seen = 1'b1;
+    if (status != LinkBeatBit || info != ErrLinkBeat || !cut_seen) begin
+      u_ref.fail($sformatf("%s: ERR_STATUS %h ERR_INFO %h line %h, expected a cut-off of a cut line",
+                           what, status, info, recorded));
+    end
+    regs_clear_errors();
+    if (u_l2.rsp_credits_held() != RspCredits) begin
+      u_ref.fail($sformatf("%s: the L2 holds %0d response credits, granted %0d", what,
+                           u_l2.rsp_credits_held(), RspCredits));
+    end
+
+    // every cut line reads the L2 again, without an error
+    errors_before = u_ref.error_responses;
+    reads_before.delete();
+    foreach (link_cut_lines[i]) reads_before.push_back(regs_reads_to(link_cut_lines[i]));
+    foreach (link_cut_lines[i]) last = send_load(i % Waves, link_cut_lines[i]);
+    wait_accepted(last);
+    link_wait_waves_done(Waves, what);
+    foreach (link_cut_lines[i]) begin
+      if (regs_reads_to(link_cut_lines[i]) == reads_before[i]) begin
+        u_ref.fail($sformatf("%s: the load after the cut response of %h did not read L2", what,
+                             link_cut_lines[i]));
+      end
+    end
+    if (u_ref.error_responses != errors_before) u_ref.fail($sformatf("%s: a later load failed", what));
+    wait_quiet();
+  end
   u_ref.strict_load_errors = 0;
 endtask
 
@@ -302,4 +432,5 @@ task automatic link_check_beyond(int unsigned errors_before);
 endtask
 
 `TB_TEST("link_beat_break", link_test_beat_break())
+`TB_TEST("link_beat_break_double", link_test_beat_break_double())
 `TB_TEST("link_ack_storm", link_test_ack_storm())
