@@ -240,7 +240,8 @@ task automatic link_store_stream(line_addr_t first, line_addr_t second);
       @(posedge clk);
       continue;
     end
-    void'(send_store(n % Waves, n % 2 == 1 ? second : first, lane_bytes(lane_mask_t'($urandom()) | 1)));
+    void'(send_store(n % Waves, n % 2 == 1 ? second : first,
+                     lane_bytes(lane_mask_t'($urandom()) | 1)));
   end
 endtask
 
