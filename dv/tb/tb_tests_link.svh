@@ -308,7 +308,9 @@ task automatic link_test_beat_break_double();
     start = u_ref.cycle;
     while (u_l2.chain_pending() && u_ref.cycle - start < 2000) @(posedge clk);
     link_storing = 1'b0;
-    if (u_l2.chain_pending()) u_ref.fail($sformatf("%s: the L2 model did not finish the cuts", what));
+    if (u_l2.chain_pending()) begin
+      u_ref.fail($sformatf("%s: the L2 model did not finish the cuts", what));
+    end
     link_wait_waves_done(Waves, what);
 
     // one error for each cut line, and nothing else
@@ -329,8 +331,8 @@ task automatic link_test_beat_break_double();
     cut_seen = 1'b0;
     foreach (link_cut_lines[i]) if (link_cut_lines[i] == recorded) cut_seen = 1'b1;
     if (status != LinkBeatBit || info != ErrLinkBeat || !cut_seen) begin
-      u_ref.fail($sformatf("%s: ERR_STATUS %h ERR_INFO %h line %h, expected a cut-off of a cut line",
-                           what, status, info, recorded));
+      u_ref.fail($sformatf("%s: ERR_STATUS %h ERR_INFO %h line %h, expected a cut line", what,
+                           status, info, recorded));
     end
     regs_clear_errors();
     if (u_l2.rsp_credits_held() != RspCredits) begin
@@ -351,7 +353,9 @@ task automatic link_test_beat_break_double();
                              link_cut_lines[i]));
       end
     end
-    if (u_ref.error_responses != errors_before) u_ref.fail($sformatf("%s: a later load failed", what));
+    if (u_ref.error_responses != errors_before) begin
+      u_ref.fail($sformatf("%s: a later load returned an error", what));
+    end
     wait_quiet();
   end
   u_ref.strict_load_errors = 0;
