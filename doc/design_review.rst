@@ -213,7 +213,7 @@ otherwise.
      - low
      - None needed in the design, which installs nothing on an error fill. The test waits for
        every load it sends to be accepted before it waits for the responses.
-     - ``link_beat_break``
+     - ``link_beat_break`` (not yet rerun at the top level with the change)
    * - RR-8
      - A response that took a beat beyond the credits kept its line, which then held fewer credits
        than beats. The L2 could later send beat 0 of another response within its credits while
@@ -223,8 +223,8 @@ otherwise.
      - A response gives up its line at its first beat beyond the credits and returns the credits
        of its earlier beats. Every line that completes holds the credits of all its beats, so a
        beat 0 within the credits always finds a free line (assertion ``CreditedStartHasLine``).
-     - ``overcredit``, ``tb_al1_rsp_buf`` (beats beyond the credits at a response start and, in
-       random traffic, inside a response)
+     - ``tb_al1_rsp_buf`` (beats beyond the credits at a response start and, in random traffic,
+       inside a response). ``overcredit`` is not yet rerun at the top level with the change.
    * - RR-9
      - The response buffer kept one extra line without data for cut-off responses. A second
        cut-off while the fill of the first still waited for stage A kept its own line. A response
@@ -234,5 +234,6 @@ otherwise.
      - A cut-off response frees its line and returns its credits at once. Every response without a
        line is kept as one bit per read or write tag and offered to stage A as an error fill
        without data, so any number of them can wait and every response that starts completes.
-     - ``link_beat_break_double`` (a chain of cut-offs in consecutive cycles under stores to
-       resident lines), ``tb_al1_rsp_buf`` cut-off case 10 and random cut-offs in a row
+     - ``tb_al1_rsp_buf`` cut-off case 10 and random cut-offs in a row, and the proof
+       ``link_pool``. ``link_beat_break_double`` (a chain of cut-offs in consecutive cycles under
+       stores to resident lines) is not yet run at the top level.
