@@ -234,6 +234,7 @@ otherwise.
      - A cut-off response frees its line and returns its credits at once. Every response without a
        line is kept as one bit per read or write tag and offered to stage A as an error fill
        without data, so any number of them can wait and every response that starts completes.
-     - ``tb_al1_rsp_buf`` cut-off case 10 and random cut-offs in a row.
+     - ``tb_al1_rsp_buf`` cut-off case 10 (run alone on a copy with the former buffer, it fails
+       when the dropped response reports ``ERR_LINK_CREDIT``) and random cut-offs in a row.
        ``link_beat_break_double`` (a chain of cut-offs in consecutive cycles under stores to
        resident lines) is not yet run at the top level.
