@@ -705,6 +705,7 @@ endtask
 `include "tb_tests_regs.svh"
 `include "tb_tests_atomic.svh"
 `include "tb_tests_cover.svh"
+`include "tb_tests_release.svh"
 
 initial begin
   rst_n = 1'b1;
