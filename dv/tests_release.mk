@@ -1,2 +1,2 @@
 RELEASE_TESTS := release_build_id release_err_timing release_timeouts release_counters release_lanes \
-  release_backpressure release_sweep_pace release_hot_wave_wide
+  release_backpressure release_sweep_pace release_hot_wave_wide release_pipeline

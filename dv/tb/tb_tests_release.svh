@@ -30,6 +30,7 @@ longint release_apb_edge = -1;
 int unsigned release_rel_waves[$];
 longint release_rel_accepts[MaxWaves][$];
 longint release_rel_dones[MaxWaves][$];
+longint release_rsp_edges[MaxWaves][$];
 
 always @(posedge clk) begin
   if (rst_n) begin
@@ -48,6 +49,7 @@ always @(posedge clk) begin
     if (link_wd_valid) release_wd_beats++;
     if (irq && release_irq_first < 0) release_irq_first = release_edge;
     if (apb_psel && apb_penable && apb_pready) release_apb_edge = release_edge;
+    if (rsp_valid && rsp_ready) release_rsp_edges[rsp.wave].push_back(release_edge);
     if (rel_cpl_valid && rel_cpl_ready) begin
       release_rel_waves.push_back(rel_cpl.wave);
       if (rel_cpl.wave < MaxWaves) release_rel_dones[rel_cpl.wave].push_back(release_edge);
@@ -752,6 +754,84 @@ task automatic release_test_hot_wave_wide();
          8.0);
 endtask
 
+task automatic release_expect_counts(longint hits, longint misses, string what);
+  logic [ApbDataW-1:0] hit;
+  logic [ApbDataW-1:0] miss;
+  regs_settle();
+  apb_read(ApbCntHit, hit);
+  apb_read(ApbCntMiss, miss);
+  if (hit != hits || miss != misses) begin
+    u_ref.fail($sformatf("%s: CNT_HIT %0d CNT_MISS %0d, expected %0d and %0d", what, hit, miss, hits,
+                         misses));
+  end
+endtask
+
+// replacement never takes the line used last, a hit returns under a slow miss, and a store to a
+// line that is not resident installs nothing
+task automatic release_test_pipeline();
+  int unsigned set = 5;
+  line_addr_t known;
+  line_addr_t r = fresh_line();
+  line_addr_t z = fresh_line();
+  line_addr_t slow = fresh_line();
+  longint hits = 0;
+  longint misses = 0;
+  int unsigned w1 = 1 % Waves;
+  int unsigned w2 = 2 % Waves;
+  u_l2.set_fixed_latency(12);
+  for (int unsigned k = 0; k < Ways; k++) begin
+    known = line_at(set, 60 + k);
+    void'(send_load(0, known));
+    wait_quiet();
+    misses++;
+  end
+  release_expect_counts(hits, misses, "set filled");
+  for (int unsigned trial = 0; trial < 3 * Ways; trial++) begin
+    line_addr_t next = line_at(set, 60 + Ways + trial);
+    void'(send_load(w1, known));
+    wait_quiet();
+    void'(send_load(0, next));
+    wait_quiet();
+    void'(send_load(w2, known));
+    hits += 2;
+    misses++;
+    release_expect_counts(hits, misses, $sformatf("trial %0d, line used last before a miss", trial));
+    known = next;
+  end
+
+  // hit under a slow miss
+  void'(send_load(w1, r));
+  wait_quiet();
+  misses++;
+  u_l2.set_fixed_latency(200);
+  begin
+    int unsigned slow_before = release_rsp_edges[0].size();
+    int unsigned hit_before = release_rsp_edges[w1].size();
+    void'(send_load(0, slow));
+    void'(send_load(w1, r));
+    wait_quiet();
+    hits++;
+    misses++;
+    if (release_rsp_edges[w1][hit_before] >= release_rsp_edges[0][slow_before]) begin
+      u_ref.fail($sformatf("the hit of wave %0d returned at edge %0d, after the miss at edge %0d",
+                           w1, release_rsp_edges[w1][hit_before], release_rsp_edges[0][slow_before]));
+    end
+  end
+  u_l2.set_fixed_latency(12);
+  release_expect_counts(hits, misses, "hit under miss");
+
+  // no write allocate
+  void'(send_store(w2, z, lane_bytes(32'h0000_ff00)));
+  void'(send_release(w2));
+  wait_quiet();
+  if (release_link_find(LINK_READ, z) >= 0) u_ref.fail("a store to a line not resident read it");
+  void'(send_load(w2, z));
+  misses++;
+  release_expect_counts(hits, misses, "load after a store to a line not resident");
+  if (release_link_find(LINK_READ, z) < 0) u_ref.fail("the load after a store did not read L2");
+endtask
+
+`TB_TEST("release_pipeline", release_test_pipeline())
 `TB_TEST("release_build_id", release_test_build_id())
 `TB_TEST("release_err_timing", release_test_err_timing())
 `TB_TEST("release_timeouts", release_test_timeouts())
