@@ -294,6 +294,7 @@ task automatic release_timeout_case(bit reduce, int unsigned merges, int unsigne
     found = release_link_find(kind, l, from);
   end
   delay = found < 0 ? -1 : release_link_log[found].at - start;
+  void'(send_release(0));
   wait_quiet();
 endtask
 
@@ -331,8 +332,6 @@ task automatic release_test_timeouts();
       u_ref.fail($sformatf("%s entry left after %0d cycles with its own timeout at 65535",
                            reduce ? "reduction" : "write-combining", delay));
     end
-    void'(send_release(0));
-    wait_quiet();
   end
   apb_write(ApbTimeout, ApbTimeoutReset);
 endtask
@@ -630,13 +629,9 @@ task automatic release_test_backpressure();
     if (port == 3) u_l2.set_credit_delay(300, 500);
     else u_coal.set_backpressure(0, port == 0 ? 1000 : 0, port == 1 ? 1000 : 0, port == 2 ? 1000 : 0);
     fork
-      begin
-        release_traffic(pool, 200);
-      end
-      begin
-        wait_cycles(600);
-      end
-    join_any
+      release_traffic(pool, 200);
+    join_none
+    wait_cycles(600);
     $display("%s held: %0d requests taken in the first 600 cycles", name[port],
              u_coal.accepted - accepted_before);
     u_coal.set_backpressure(0, 0, 0, 0);
@@ -664,10 +659,9 @@ task automatic release_test_backpressure();
     first = make_req(round == 0 ? OP_LOAD : OP_STORE, 0, fresh_line(), lane_bytes(32'h0000_0011),
                      SCOPE_DEV);
     release_reset_now(first, timeout, accepted);
-    if (!accepted) u_ref.fail($sformatf("reset %0d: request not taken in the first cycle", round));
-    apb_expect(ApbTimeout, timeout, " written in the first cycle after reset");
     reqs_before = release_link_log.size();
     beats_before = release_wd_beats;
+    if (!accepted) u_ref.fail($sformatf("reset %0d: request not taken in the first cycle", round));
     for (int unsigned n = 0; n < 15; n++) begin
       if (round == 0) void'(send_load(n % Waves, fresh_line()));
       else void'(send_store(n % Waves, fresh_line(), lane_bytes(lane_mask_t'(n + 1))));
@@ -686,6 +680,7 @@ task automatic release_test_backpressure();
                            WdCredits));
     end
     u_l2.set_credit_delay(0, 2);
+    apb_expect(ApbTimeout, timeout, " written in the first cycle after reset");
     regs_settle();
     apb_write(ApbTimeout, ApbTimeoutReset);
   end
