@@ -716,6 +716,8 @@ task automatic release_test_sweep_pace();
                            last - first, window, expected));
     end
   end
+  // the watchdog counts from here, not from the idle stretch above
+  u_ref.last_progress = u_ref.cycle;
   apb_write(ApbCtrl, 32'h0000_0100);
   release_traffic(pool, Large ? 3000 : 2000);
   wait_quiet();
