@@ -4,7 +4,7 @@ Design review
 The microarchitecture was reviewed before design work by reviewers who had only the requirements
 and the plan. They worked concrete cases through it and reported only faults they could show with
 a failing case. A second review of the plan added the findings SR-1 to SR-5, and a review of the
-running block added RR-1 to RR-10. The table keeps each finding, its severity, the fix now in the
+running block added RR-1 to RR-11. The table keeps each finding, its severity, the fix now in the
 design and the test that covers it. A test named here fails without its fix unless the row says
 otherwise.
 
@@ -254,3 +254,11 @@ otherwise.
        when the dropped response reports ``ERR_LINK_CREDIT``) and random cut-offs in a row.
        ``link_beat_break_double`` (a chain of cut-offs in consecutive cycles under stores to
        resident lines) is not yet run at the top level.
+   * - RR-11
+     - With ``CTRL.SWEEP_PACE`` at 1 the sweeper visited a set every second idle cycle. The pace
+       request was cleared in the cycle of its visit even when a new pace tick fell in that
+       cycle, so the tick was lost.
+     - low
+     - A pace tick sets the request ahead of the visit that clears it, so pace 1 gives a visit
+       in every idle cycle.
+     - ``release_sweep_pace`` (paces 1, 4, 37 and 255, each visit counted against the pace)

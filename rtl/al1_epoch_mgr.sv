@@ -181,10 +181,10 @@ module al1_epoch_mgr
       end else begin
         pace_count_q <= pace_count_q + 1'b1;
       end
-      if (sweep_take) begin
-        pace_due_q <= 1'b0;
-      end else if (ctrl_i.sweep_pace != '0 && pace_count_q >= ctrl_i.sweep_pace - 1'b1) begin
+      if (ctrl_i.sweep_pace != '0 && pace_count_q >= ctrl_i.sweep_pace - 1'b1) begin
         pace_due_q <= 1'b1;
+      end else if (sweep_take) begin
+        pace_due_q <= 1'b0;
       end
     end
   end
