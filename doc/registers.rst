@@ -167,7 +167,10 @@ Control
    * - 15:8
      - ``SWEEP_PACE``
      - 0
-     - Sweeper pacing override. Zero selects the automatic pacing.
+     - Sweeper pacing. When nonzero, the sweeper asks for one more set visit every
+       ``SWEEP_PACE`` cycles on top of its automatic pacing, and a visit that is asked for is
+       made in the next pipe slot that no request, fill or store takes. Zero selects the
+       automatic pacing alone.
 
 .. list-table:: TIMEOUT (0x014), read-write
    :header-rows: 1
