@@ -85,12 +85,12 @@ Python 3 and ccache, and `make model` needs rumur and a C compiler. CI runs `.ci
 installs the Debian packages that are missing and then runs
 
 ```
-make lint test elab coverage formal mutants
+make lint test elab formal mutants
 ```
 
 one target at a time, printing the time each one took. Its last line is the count of `make test`.
-`make coverage` is not in that command yet, because its cover point goal is not met (see the known
-issues).
+`make coverage` is not in that command, because one cover point of the test plan is never hit (see
+Coverage).
 
 | Target | What it does | Time |
 | --- | --- | --- |
@@ -99,8 +99,8 @@ issues).
 | `make elab` | Yosys reads both builds side by side and checks each flattened design for latches, combinational loops and multiply driven nets (undriven nets fail `make lint`) | about 21 min (small build about 4 min) |
 | `make formal` | every SymbiYosys proof in `dv/formal` (see the formal proofs reference) | about 6 min |
 | `make mutants` | every fault of `dv/mutants.tsv` against its test, and the eqy proofs of the faults no test can catch | about 8 min |
-| `make coverage` | merges the coverage data of the last complete `make test` and checks the line, branch and cover point goals of the test plan | 6 s after `make test` |
-| `make sweep` | the top-level random tests at every swept parameter value (outside CI) | |
+| `make coverage` | merges the coverage data of the last complete `make test` and checks the line, branch and cover point goals of the test plan (outside CI) | 7 s after `make test` |
+| `make sweep` | the top-level epoch and random tests on every entry of `SWEEP_ALL` in `dv/tests.mk` (eight builds over epoch widths 4, 6, 12 and 16, 2 and 16 ways, 4 and 64 MSHRs, 2 and 64 wave slots), without coverage instrumentation, closed by a table of builds, tests, results and times. `SWEEP_ONLY="<entry> ..."` runs part of the list and `SWEEP_PARALLEL=` sets how many builds run side by side (outside CI) | not run in full |
 | `make model` | the Murphi models of the protocol and of the main pipeline under rumur (outside CI) | about 8 min |
 | `make synth` | ASAP7 synthesis of the large build and slow-corner timing before placement (outside CI) | |
 | `make pnr` | the stock OpenROAD flow for one unit, `PNR_UNIT=<module>` with `PNR_PARAMS="<name> <value> ..."`, to a routed layout and its sign-off checks (outside CI) | |
@@ -155,10 +155,12 @@ in the table.
 | Acquire latency, every scope | small | at most 4 cycles | `make test` (`acquire_latency`, `dr11_acquire_miss`, `dr12_release_burst`, `epoch_window`) | 3 |
 | Acquire latency, 64 KB 2-way at 4-bit epochs | large | at most 4 cycles | `make test` (`wide_e4/dr11_acquire_miss`, `wide_e4/epoch_window`) | 3 |
 | Sweeper tag slots, 12-bit epochs, an acquire every 100 cycles | large | under 1% | `make test` (`sweep_slots`) | 0.060% |
-| Hot counter, 32 waves of device adds to one line | large | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter`) | 180.6 |
-| Hot counter, 8 waves of device adds to one line | small | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter`) | 177.5 |
-| Hot counter with remote units reducing the same words | large | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter_remote`) | 176.1 |
-| Hot counter with remote units reducing the same words | small | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter_remote`) | 175.9 |
+| Hot counter, 32 waves of device adds to one line | large | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter`) | 181.3 |
+| Hot counter, 8 waves of device adds to one line | small | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter`) | 180.2 |
+| Hot counter with remote units reducing the same words | large | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter_remote`) | 184.1 |
+| Hot counter with remote units reducing the same words | small | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter_remote`) | 178.0 |
+| Hot counter, every wave adding to all 32 words of one line, 16 rounds | large | at least 8 lane operations per L2 message | `make test` (`release_hot_wave_wide`) | 2,048 |
+| Hot counter, every wave adding to all 32 words of one line, 16 rounds | small | at least 8 lane operations per L2 message | `make test` (`release_hot_wave_wide`) | 2,048 |
 
 `make formal` proves eight properties at small sizes, listed in the formal proofs reference, with
 six unbounded proofs and two bounded ones (`epoch_window_line` at depth 32, `epoch_release` at
@@ -189,23 +191,22 @@ was drawn in its place.
 
 ### Coverage
 
-`make coverage` counts only the tests that passed. Its script was run by hand on the data of a
-full `make test` at seed 1, made before the cover points of the link beat error and of the
-running-block review rows RR-1 to RR-5 and their three tests (`cover_link_beat`,
-`cover_atomic_errors`, `cover_atomic_paths`) were added. `make coverage` itself refuses that run,
-because it did not complete. Twelve tests failed in it and were not counted: the nine listed in
-`dv/known_failing.txt` and the three tests of the `wide_e4` build, whose compiler was killed when
-the shared machine ran out of memory. The script took 6 s.
+`make coverage` counts only the tests that passed and fails when `make test` did not complete.
+It was run on the full `make test` at seed 1 of the `.ci/run` whose times are given above, in
+which only `small/atomic_ret_error` failed.
 
 | Measure | Hit | Total | Goal |
 | --- | --- | --- | --- |
-| Lines of `rtl/` | 1,772 | 1,782 (99.4%) | 90% |
-| Branches of `rtl/` | 640 | 648 (98.8%) | 90% |
-| Cover points of the test plan at that time | 79 | 79 | every one |
+| Lines of `rtl/` | 1,805 | 1,812 (99.6%) | 90% |
+| Branches of `rtl/` | 657 | 664 (99.0%) | 90% |
+| Cover points of the test plan | 86 | 87 | every one |
 
-`cov_dr4_wc_data_pending` was hit once, by `cover_scopes` on the small build. The eight cover
-points added since have not been through a full `make test`, so the goal of every cover point hit
-is not shown for the present plan of 87.
+The cover point that is never hit is `cov_dr4_wc_data_pending` of design review DR-4: a
+write-combining entry at the head of the write-data queue while an in-place atomic result for it
+is still on its way. In `cover_atomic_paths` on the small build every entry that an in-place
+atomic wrote reached the write-data queue three cycles after its result was written, whatever the
+gap to the operation that pushed it, so the data-pending guard of DR-4 was never needed there. A
+stimulus that reaches it has not been found, and `dv/coverage_waivers.txt` is empty.
 
 ## Known issues
 
@@ -214,49 +215,40 @@ is not shown for the present plan of 87.
   path's output choice was pipelined and before the atomic unit was added, with every failing
   endpoint in that output choice. On the current design `make synth` has not completed: its one
   run was stopped by the kernel for memory after 81 minutes on a machine shared with other
-  builds. Before that run the combining buffer's data were an unpacked
-  array, which Yosys took for a 16,384-bit memory that the flow refuses, and they are now a packed
-  array. The synthesis step of `make pnr` at the large build's parameters met 2,222 ps at the slow
-  corner before placement, with 444 ps input and output budgets, for `al1_epoch_mgr` (4,523 cells,
-  +884.9 ps), `al1_tag_pipe` (16,887 cells and 8 macros, +325.3 ps), `al1_mshr` (27,681 cells,
-  +564.2 ps) and `al1_link` (40,635 cells, +943.2 ps). These figures cover paths inside each unit
-  only. The combining accumulate path of design review DR-13 has no figure, because the synthesis
-  of `al1_atomic` did not finish.
-- No layout has completed. `make pnr PNR_UNIT=al1_epoch_mgr` at the large build's parameters
-  (4,936 cells after placement) reached detailed routing and stopped there with 212 violations
-  left in the second router iteration. After clock tree synthesis, with global-route parasitics,
-  its slack was +604.9 ps setup and +1.2 ps hold at WC, and +993.5 ps setup and +13.5 ps hold at
-  BC. `make gates-reset` passes on the synthesized netlists of `al1_epoch_mgr`, `al1_mshr` and
-  `al1_link` (for the link, `link_wd_last_o` is left out because it is registered with the write
-  data and read only with `link_wd_valid_o`). `make gates` has not been run.
-- `make coverage` is not in CI because its cover point goal is not met (see Coverage above).
-- `link_ack_error` on the small build passed before a write tag acknowledged with an error was
-  held until its invalidate, and now fails, because the changed timing exposes a fault of the write
-  tracking. It keeps one error bit per wave and phase, and a release reports only the bit of its
-  own phase. When an error of the newer phase arrives just before an older release completes, that
-  release reports it (correctly, as the first release to complete after it), but the bit of the
-  newer phase stays set and a later release reports the same error again. The fix is one error bit
-  per wave, cleared by the release that reports it. It is listed in `dv/known_failing.txt` and is
-  the first fault to fix. `link_ack_storm` on the small build likely fails on the same fault.
-- These tests fail and are listed in `dv/known_failing.txt` with their reasons: `overcredit` on
-  both builds (the large build sees an error the reference model does not expect, and on the
-  small build the test cannot use up the L2's real credits), `link_beat_break` on both builds (the
-  load after a cut-off response does not read the L2 again), `link_ack_storm` on the small build
-  and `atomic_ack_error` on the large build (a release completes with an error the reference
-  model does not expect), and `atomic_ret_error` on both builds. None of these has been traced to
-  the design or to the testbench yet.
-- `make sweep` has not been run to completion. Its builds ran out of memory on a shared machine.
-  The two swept builds of `make test` (`wide_e4` and `small_e16`) pass.
-- The response buffer keeps one extra line without data for responses that are cut off by a beat
-  that does not continue them. A second cut-off while the fill of the first still waits for stage
-  A keeps its own line, and a response that then starts while every line is taken completes with
-  the error flag, or is dropped and never completes if the extra line is taken as well. Only an
-  L2 that breaks the link protocol twice in quick succession can cause it.
+  builds. The synthesis step of `make pnr` at the large build's parameters met 2,222 ps at the
+  slow corner before placement, with 444 ps input and output budgets, for `al1_epoch_mgr` (4,523
+  cells, +884.9 ps), `al1_tag_pipe` (16,887 cells and 8 macros, +325.3 ps), `al1_mshr` (27,681
+  cells, +564.2 ps) and `al1_link` (40,635 cells, +943.2 ps). These figures cover paths inside
+  each unit only. For `al1_atomic` (225,116 cells, 28,501 um2, `make pnr PNR_UNIT=al1_atomic
+  PNR_MAX_CELLS=0`) the combining accumulate path of design review DR-13 had +557.3 ps, and the
+  unit missed by 234.8 ps on its event outputs, where the merge decision at C met the output
+  budget. Those outputs are now registered, and the unit has not been synthesized again since.
+- Only `al1_epoch_mgr` has a routed layout (see Layout). `al1_mshr` at the small build's sizes
+  (`PNR_PARAMS="Mshrs 16 Waves 8 EpochW 6"`, 7,795 cells) reached detailed routing with +443.3 ps
+  setup and +5.5 ps hold slack after global routing, and was stopped there by the kernel for
+  memory. No other unit was laid out, because the 4,588-cell epoch manager took 39 minutes to
+  route. `make gates-reset` passes on the synthesized netlists of `al1_epoch_mgr` and of
+  `al1_mshr` at the small build's sizes. `make gates` has not been run.
+- `atomic_ret_error` fails on the small build and is listed in `dv/known_failing.txt`: with seed
+  1 a release completes with the error flag while the reference model holds no unreported failed
+  write of its wave. It has not been traced to the design or to the testbench.
+- `make coverage` is outside CI because the cover point `cov_dr4_wc_data_pending` of design
+  review DR-4 is never hit (see Coverage).
+- `make sweep` has not been run to completion. At seed 1 the builds `wide_e4` (64 KB, 2 ways,
+  4-bit epochs, 64 wave slots) and `small_e16` (16 KB, 16 ways, 16-bit epochs, 4 MSHRs, 2 wave
+  slots) passed all five of their tests. The other six builds have not been run. Each of their
+  testbench builds peaks near 4.4 GB.
 - A load accepted within 16 cycles of a failed write's acknowledgement may return the failed
   bytes. Under a storm of error acknowledgements the invalidates wait behind fills at stage A, so
   that bound is not guaranteed.
-- The specification leaves open whether a release of a wave reports the data error of one of its
-  returning atomics. The reference model accepts either.
+- The reference model accepts a release with or without the error flag after a failed returning
+  atomic of its wave, although the interface specification requires the failure to be reported
+  like that of a write.
+- The proof `link_pool` models an L2 that keeps the link protocol, so cut-off responses and beats
+  beyond the credits are checked only by `tb_al1_rsp_buf` and the top-level link tests.
+- Not tested at the top level: a pipeline error and a link error recorded in the same cycle, the
+  wrap of the event counters, and the return of an acknowledgement's credit in its own cycle. The
+  sweeper figure of `sweep_slots` is read from the block's own `CNT_SWEEP` counter.
 - The reference model cannot order a remote operation against a pending workgroup atomic, so the
   tests keep remote units off the lines that workgroup atomics use.
 - The release completion bound of the formal proof `epoch_release` (9 cycles after the last
