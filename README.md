@@ -94,10 +94,10 @@ Coverage).
 
 | Target | What it does | Time |
 | --- | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on each build | 28 s |
-| `make test` | unit testbenches, then every top-level test on both builds and on two swept-parameter builds, with assertions and coverage instrumentation on | about 15 min |
-| `make elab` | Yosys reads both builds side by side and checks each flattened design for latches, combinational loops and multiply driven nets (undriven nets fail `make lint`) | about 21 min (small build about 4 min) |
-| `make formal` | every SymbiYosys proof in `dv/formal` (see the formal proofs reference) | about 6 min |
+| `make lint` | Verilator `-Wall` and slang on each build | 14 s |
+| `make test` | unit testbenches, then every top-level test on both builds and on two swept-parameter builds, with assertions and coverage instrumentation on | 705 s |
+| `make elab` | Yosys reads both builds side by side and checks each flattened design for latches, combinational loops and multiply driven nets (undriven nets fail `make lint`) | 615 s |
+| `make formal` | every SymbiYosys proof in `dv/formal` (see the formal proofs reference) | 214 s |
 | `make mutants` | every fault of `dv/mutants.tsv` against its test, and the eqy proofs of the faults no test can catch | about 8 min |
 | `make coverage` | merges the coverage data of the last complete `make test` and checks the line, branch and cover point goals of the test plan (outside CI) | 7 s after `make test` |
 | `make sweep` | the top-level epoch and random tests on every entry of `SWEEP_ALL` in `dv/tests.mk` (eight builds over epoch widths 4, 6, 12 and 16, 2 and 16 ways, 4 and 64 MSHRs, 2 and 64 wave slots), without coverage instrumentation, closed by a table of builds, tests, results and times. `SWEEP_ONLY="<entry> ..."` runs part of the list and `SWEEP_PARALLEL=` sets how many builds run side by side (outside CI) | not run in full |
@@ -106,11 +106,9 @@ Coverage).
 | `make pnr` | the stock OpenROAD flow for one unit, `PNR_UNIT=<module>` with `PNR_PARAMS="<name> <value> ..."`, to a routed layout and its sign-off checks (outside CI) | |
 | `make gates-reset`, `make gates` | the synthesized netlist of a `make pnr` run from unknown state in Icarus, and one top-level test with that netlist in place of the unit (outside CI) | |
 
-The times were measured on an 8-core machine shared with other builds: `make lint` in a run of
-`.ci/run`, `make formal` (four proofs at a time) and `make mutants` on their own, `make test`
-before its builds and tests were scheduled as they are now, and `make elab` one build at a time
-with the machine loaded by other builds (load average 12 to 24 on 8 cores), where the large
-build took 15 min of processor time. A complete `.ci/run` of this command has not been timed.
+The times of `make lint`, `make test`, `make elab`, `make coverage` and `make formal` were
+measured in one run of `.ci/run` on an 8-core machine that was running a layout and other
+builds beside it. `make mutants` was measured on its own in an earlier run.
 
 `make test` takes `SEED=` (default 1), `TEST_TIMEOUT=` in seconds per test, `JOBS=` for the
 cores that the testbench builds and the tests share, and `BUILDS=`, `TESTS_LARGE=` and
@@ -229,9 +227,11 @@ stimulus that reaches it has not been found, and `dv/coverage_waivers.txt` is em
   memory. No other unit was laid out, because the 4,588-cell epoch manager took 39 minutes to
   route. `make gates-reset` passes on the synthesized netlists of `al1_epoch_mgr` and of
   `al1_mshr` at the small build's sizes. `make gates` has not been run.
-- `atomic_ret_error` fails on the small build and is listed in `dv/known_failing.txt`: with seed
-  1 a release completes with the error flag while the reference model holds no unreported failed
-  write of its wave. It has not been traced to the design or to the testbench.
+- `atomic_ret_error` fails on the small build and is listed in `dv/known_failing.txt`. With seed 1
+  a release reports the data error of a returning atomic whose last beat came one cycle before
+  the previous release of the wave was offered, which the interface specification allows, but the
+  reference model had taken that error as reported by the previous release. The fault is in the
+  reference model's timing of atomic errors and is not fixed.
 - `make coverage` is outside CI because the cover point `cov_dr4_wc_data_pending` of design
   review DR-4 is never hit (see Coverage).
 - `make sweep` has not been run to completion. At seed 1 the builds `wide_e4` (64 KB, 2 ways,
@@ -258,12 +258,13 @@ stimulus that reaches it has not been found, and `dv/coverage_waivers.txt` is em
   A line whose age has wrapped a whole counter range reads as young again, so only the formal
   proof `epoch_window_line` (4 sets, bounded at depth 32) tracks a line's true age.
 - Mutants M017 and M028 are waived by reasoning from the code, not by proof.
-- CI is expected to take more than the half hour aimed at. Most of `make elab` is still Yosys's
-  check, in its exact model of the byte-masked multiplexers and demultiplexers of the
-  write-combining and combining buffers, which it builds in time that grows with the square of
-  their width. `make test` and `make elab` are not run side by side in `.ci/run`, because two
-  testbench builds (up to about 4 GB each) and the check of both builds (6.4 GB for the large
-  one and 3.1 GB for the small one) would pass the 16 GB that CI may take. `make formal` next to
-  `make mutants` has not been measured. The bit-level loop search that elab ran before the
+- CI takes more than the half hour aimed at: lint, test, elab and formal took 1,548 s together in
+  the run above, and mutants about 8 minutes more. Most of `make elab` is Yosys's check, in its
+  exact model of the byte-masked multiplexers and demultiplexers of the write-combining and
+  combining buffers, which it builds in time that grows with the square of their width. `make
+  test` and `make elab` are not run side by side in `.ci/run`, because two testbench builds (up
+  to about 4 GB each) and the check of both builds (6.4 GB for the large one and 3.1 GB for the
+  small one) would take most of the machine's memory. `make formal` next to `make mutants` has
+  not been measured. The bit-level loop search that elab ran before the
   atomic unit was merged needs more than 20 GB and was dropped, and loops are found by Yosys's
   check and by Verilator's lint.
