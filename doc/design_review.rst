@@ -82,7 +82,7 @@ otherwise.
      - moderate
      - A line that lost a beat completes with the error flag. Credits follow SR-5.
      - ``link_unknown_tag`` and the unit test ``tb_al1_rsp_buf`` (unknown tags, over-credit
-       beats, credit balance). The top-level ``overcredit`` test is a known issue, see RR-6.
+       beats, credit balance) and the top-level ``overcredit`` test, see RR-6.
    * - DR-10
      - An acquire or release with an illegal scope only sets the error status and never completes.
      - moderate
@@ -143,8 +143,7 @@ otherwise.
        extra credit and every later burst overflows.
      - moderate
      - No credit is returned for a beat beyond the granted credits.
-     - ``tb_al1_rsp_buf`` (unit test). The top-level ``overcredit`` test is a known issue, see
-       RR-6.
+     - ``tb_al1_rsp_buf`` (unit test) and the top-level ``overcredit`` test, see RR-6.
    * - RR-1
      - The L2 sends beat 0 of a read and then an acknowledgement or another response's beat before
        the next beat. The beat was dropped as an unknown tag, the partial response never
@@ -154,8 +153,7 @@ otherwise.
        returned as its space is freed, ``ERR_LINK_BEAT`` is recorded with its line, and the new
        beat is handled as if nothing were being assembled.
      - ``tb_al1_rsp_buf`` cut-off cases (checked to fail with the cut-off removed from a copy).
-       ``link_beat_break`` fails on both builds and is a known issue, because the load after a
-       cut-off response does not read the L2 again.
+       ``link_beat_break`` on both builds, see RR-8.
    * - RR-2
      - Every write is acknowledged with an error while stage A is busy. A write tag was freed at
        its acknowledgement and reused before its invalidate entered the pipe, so more invalidates
@@ -183,7 +181,7 @@ otherwise.
      - moderate
      - None needed in the design. Tests added.
      - ``atomic_reset``, ``atomic_ack_error``, ``atomic_ret_error``. ``atomic_ret_error`` fails
-       on both builds and is a known issue.
+       on the small build and is a known issue of the reference model.
    * - RR-5
      - At 4-bit epochs with the most sets, a sweeper that falls behind would let a line age past
        half the counter range, after which it compares as young and a load hits stale data. No
@@ -201,8 +199,7 @@ otherwise.
      - low
      - The L2 model can be given credits it was never granted, and the test holds the fill drain
        back until a beat really arrives with no buffer space.
-     - ``overcredit``, a known issue on both builds (the small build cannot use up the L2's real
-       credits, and the large build sees an error the reference model does not expect)
+     - ``overcredit`` on both builds, passing since the fixes of RR-8 and RR-9
    * - RR-7
      - A release of wave W waits for the acknowledgement of an older write while a write of W's
        newer phase is acknowledged with an error. The write tracking kept one error bit per wave
@@ -229,7 +226,7 @@ otherwise.
      - low
      - None needed in the design, which installs nothing on an error fill. The test waits for
        every load it sends to be accepted before it waits for the responses.
-     - ``link_beat_break`` (not yet rerun at the top level with the change)
+     - ``link_beat_break`` on both builds
    * - RR-9
      - A response that took a beat beyond the credits kept its line, which then held fewer credits
        than beats. The L2 could later send beat 0 of another response within its credits while
@@ -240,7 +237,7 @@ otherwise.
        of its earlier beats. Every line that completes holds the credits of all its beats, so a
        beat 0 within the credits always finds a free line (assertion ``CreditedStartHasLine``).
      - ``tb_al1_rsp_buf`` (beats beyond the credits at a response start and, in random traffic,
-       inside a response). ``overcredit`` is not yet rerun at the top level with the change.
+       inside a response) and ``overcredit`` on both builds.
    * - RR-10
      - The response buffer kept one extra line without data for cut-off responses. A second
        cut-off while the fill of the first still waited for stage A kept its own line. A response
@@ -253,7 +250,7 @@ otherwise.
      - ``tb_al1_rsp_buf`` cut-off case 10 (run alone on a copy with the former buffer, it fails
        when the dropped response reports ``ERR_LINK_CREDIT``) and random cut-offs in a row.
        ``link_beat_break_double`` (a chain of cut-offs in consecutive cycles under stores to
-       resident lines) is not yet run at the top level.
+       resident lines) passes on both builds.
    * - RR-11
      - With ``CTRL.SWEEP_PACE`` at 1 the sweeper visited a set every second idle cycle. The pace
        request was cleared in the cycle of its visit even when a new pace tick fell in that

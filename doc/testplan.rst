@@ -268,8 +268,8 @@ Design review cases
 ~~~~~~~~~~~~~~~~~~~
 
 Each finding of the design review has a cover point that shows its failing case happened. DR-9 is
-shown by ``cov_err_link_tag`` above, and RR-6 by ``cov_sr5_overcredit``, because a beat beyond the
-credits at the top level needs the ``overcredit`` test, which is a known issue.
+shown by ``cov_err_link_tag`` above, and RR-6 by ``cov_sr5_overcredit``, which the ``overcredit`` test
+reaches at the top level.
 
 .. list-table::
    :header-rows: 1
