@@ -199,7 +199,7 @@ otherwise.
      - low
      - The L2 model can be given credits it was never granted, and the test holds the fill drain
        back until a beat really arrives with no buffer space.
-     - ``overcredit`` on both builds, passing since the fixes of RR-8 and RR-9
+     - ``overcredit`` on both builds, passing since the change of RR-9 and its own test change
    * - RR-7
      - A release of wave W waits for the acknowledgement of an older write while a write of W's
        newer phase is acknowledged with an error. The write tracking kept one error bit per wave

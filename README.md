@@ -165,6 +165,17 @@ six unbounded proofs and two bounded ones (`epoch_window_line` at depth 32, `epo
 depth 20). `make model` checks six model configurations. Each finishes within 300 s of processor
 time.
 
+### Layout
+
+| Unit | Parameters | Cells | Cell area | Nets routed | Router DRC | WC setup / hold | BC setup / hold | Measured by |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `al1_epoch_mgr` | large build | 4,588 | 569.9 um2 | all | 0 | +614.2 / +8.5 ps | +1,013.0 / +19.1 ps | `make pnr PNR_UNIT=al1_epoch_mgr` |
+
+Cells and area leave out fill and tap cells. The run took about 50 minutes, 39 of them in
+detailed routing. It was made on the epoch manager before the change of design review RR-11,
+which moved one priority in the sweeper's pace request. The run on the changed unit was stopped
+by the kernel for memory in detailed routing.
+
 ### Mutants
 
 `dv/mutants.tsv` holds one-line faults planted on purpose, as deliberate test bugs. Each was drawn
@@ -221,7 +232,7 @@ stimulus that reaches it has not been found, and `dv/coverage_waivers.txt` is em
   PNR_MAX_CELLS=0`) the combining accumulate path of design review DR-13 had +557.3 ps, and the
   unit missed by 234.8 ps on its event outputs, where the merge decision at C met the output
   budget. Those outputs are now registered, and the unit has not been synthesized again since.
-- Only `al1_epoch_mgr` has a routed layout (see Layout). `al1_mshr` at the small build's sizes
+- Only `al1_epoch_mgr` has a routed layout, of the unit before RR-11 (see Layout). `al1_mshr` at the small build's sizes
   (`PNR_PARAMS="Mshrs 16 Waves 8 EpochW 6"`, 7,795 cells) reached detailed routing with +443.3 ps
   setup and +5.5 ps hold slack after global routing, and was stopped there by the kernel for
   memory. No other unit was laid out, because the 4,588-cell epoch manager took 39 minutes to
