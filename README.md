@@ -270,7 +270,11 @@ stimulus that reaches it has not been found, and `dv/coverage_waivers.txt` is em
   proof `epoch_window_line` (4 sets, bounded at depth 32) tracks a line's true age.
 - Mutants M017 and M028 are waived by reasoning from the code, not by proof.
 - CI takes more than the half hour aimed at: lint, test, elab and formal took 1,548 s together in
-  the run above, and mutants about 8 minutes more. Most of `make elab` is Yosys's check, in its
+  the run above. `make mutants` took 3,507 s in that run, because other builds on the machine ran
+  it out of memory while the mutant testbenches compiled, and its eqy proof of M005 hit its
+  900 s limit there and failed the target. The same proof on the present response buffer passed
+  in 222 s (415 s of processor time) in a `make equiv` run beside `make test`. Alone, `make
+  mutants` took about 8 minutes in an earlier run. Most of `make elab` is Yosys's check, in its
   exact model of the byte-masked multiplexers and demultiplexers of the write-combining and
   combining buffers, which it builds in time that grows with the square of their width. `make
   test` and `make elab` are not run side by side in `.ci/run`, because two testbench builds (up
