@@ -100,7 +100,7 @@ Coverage).
 | `make formal` | every SymbiYosys proof in `dv/formal` (see the formal proofs reference) | 214 s |
 | `make mutants` | every fault of `dv/mutants.tsv` against its test, and the eqy proofs of the faults no test can catch | about 8 min |
 | `make coverage` | merges the coverage data of the last complete `make test` and checks the line, branch and cover point goals of the test plan (outside CI) | 7 s after `make test` |
-| `make sweep` | the top-level epoch and random tests on every entry of `SWEEP_ALL` in `dv/tests.mk` (eight builds over epoch widths 4, 6, 12 and 16, 2 and 16 ways, 4 and 64 MSHRs, 2 and 64 wave slots), without coverage instrumentation, closed by a table of builds, tests, results and times. `SWEEP_ONLY="<entry> ..."` runs part of the list and `SWEEP_PARALLEL=` sets how many builds run side by side (outside CI) | not run in full |
+| `make sweep` | the top-level epoch and random tests on every entry of `SWEEP_ALL` in `dv/tests_epoch.mk` (eight builds over epoch widths 4, 6, 12 and 16, 2 and 16 ways, 4 and 64 MSHRs, 2 and 64 wave slots), without coverage instrumentation, closed by a table of builds, tests, results and times. `SWEEP_ONLY="<entry> ..."` runs part of the list and `SWEEP_PARALLEL=` sets how many builds run side by side (outside CI) | 2,411 s for the six builds outside `make test`, one at a time |
 | `make model` | the Murphi models of the protocol and of the main pipeline under rumur (outside CI) | about 8 min |
 | `make synth` | ASAP7 synthesis of the large build and slow-corner timing before placement (outside CI) | |
 | `make pnr` | the stock OpenROAD flow for one unit, `PNR_UNIT=<module>` with `PNR_PARAMS="<name> <value> ..."`, to a routed layout and its sign-off checks (outside CI) | |
@@ -169,12 +169,12 @@ time.
 
 | Unit | Parameters | Cells | Cell area | Nets routed | Router DRC | WC setup / hold | BC setup / hold | Measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `al1_epoch_mgr` | large build | 4,588 | 569.9 um2 | all | 0 | +614.2 / +8.5 ps | +1,013.0 / +19.1 ps | `make pnr PNR_UNIT=al1_epoch_mgr` |
+| `al1_epoch_mgr` | large build | 4,921 | 601.7 um2 | all | 0 | +615.8 / +5.4 ps | +1,011.6 / +17.4 ps | `make pnr PNR_UNIT=al1_epoch_mgr` |
 
-Cells and area leave out fill and tap cells. The run took about 50 minutes, 39 of them in
-detailed routing. It was made on the epoch manager before the change of design review RR-11,
-which moved one priority in the sweeper's pace request. The run on the changed unit was stopped
-by the kernel for memory in detailed routing.
+Cells and area leave out fill and tap cells. The run took 47 minutes. On the synthesized netlist
+of that run, `make gates-reset PNR_UNIT=al1_epoch_mgr` left reset with all 9 checked outputs
+known, and `make gates PNR_UNIT=al1_epoch_mgr` passed the top-level test `smoke` of the large
+build with the netlist in place of the unit.
 
 ### Mutants
 
@@ -197,6 +197,22 @@ survivor that has neither a passing eqy proof in `dv/eqy` nor one of the two wai
 
 Every row ran at seed 1 in `make mutants`. M030 left the table because its line is gone, and M033
 was drawn in its place.
+
+### Parameter sweep
+
+`make sweep SWEEP_ONLY="small_e4 large_e16 large_e6 small_e12 wide_e4_default small_e4_dr11"
+SWEEP_PARALLEL=1` ran the six builds of `SWEEP_ALL` that `make test` leaves out, at seed 1, and
+every test passed. The other two entries (`wide_e4` and `small_e16`) are built and run by every
+`make test`.
+
+| Build | Parameters | Tests | Result |
+| --- | --- | --- | --- |
+| `small_e4` | small build, EpochW = 4, Ways = 2, Mshrs = 4, Waves = 2 | `epoch_random`, `random_mix`, `epoch_wrap` | pass |
+| `large_e16` | large build, EpochW = 16, Ways = 16, Mshrs = 64, Waves = 64 | `epoch_random`, `random_mix` | pass |
+| `large_e6` | large build, EpochW = 6, Ways = 16, Mshrs = 4, Waves = 2 | `epoch_random`, `random_mix`, `epoch_wrap` | pass |
+| `small_e12` | small build, EpochW = 12, Ways = 2, Mshrs = 64, Waves = 64 | `epoch_random`, `random_mix` | pass |
+| `wide_e4_default` | large build, Ways = 2, EpochW = 4 | `dr11_acquire_miss`, `epoch_wrap`, `epoch_random` | pass |
+| `small_e4_dr11` | small build, EpochW = 4 | `dr11_acquire_miss`, `epoch_wrap`, `epoch_random` | pass |
 
 ### Coverage
 
@@ -228,16 +244,16 @@ stimulus that reaches it has not been found, and `dv/coverage_waivers.txt` is em
   slow corner before placement, with 444 ps input and output budgets, for `al1_epoch_mgr` (4,523
   cells, +884.9 ps), `al1_tag_pipe` (16,887 cells and 8 macros, +325.3 ps), `al1_mshr` (27,681
   cells, +564.2 ps) and `al1_link` (40,635 cells, +943.2 ps). These figures cover paths inside
-  each unit only. For `al1_atomic` (225,116 cells, 28,501 um2, `make pnr PNR_UNIT=al1_atomic
-  PNR_MAX_CELLS=0`) the combining accumulate path of design review DR-13 had +557.3 ps, and the
-  unit missed by 234.8 ps on its event outputs, where the merge decision at C met the output
-  budget. Those outputs are now registered, and the unit has not been synthesized again since.
-- Only `al1_epoch_mgr` has a routed layout, of the unit before RR-11 (see Layout). `al1_mshr` at the small build's sizes
+  each unit only. `al1_atomic` (224,681 cells, `make pnr PNR_UNIT=al1_atomic PNR_MAX_CELLS=0`,
+  which stops after this step because the unit is past the cell limit of a layout run) met it
+  with +168.4 ps, on the path from the operation at C to its registered event outputs, and the
+  combining accumulate path of design review DR-13 had +544.9 ps.
+- Only `al1_epoch_mgr` has a routed layout (see Layout). `al1_mshr` at the small build's sizes
   (`PNR_PARAMS="Mshrs 16 Waves 8 EpochW 6"`, 7,795 cells) reached detailed routing with +443.3 ps
   setup and +5.5 ps hold slack after global routing, and was stopped there by the kernel for
-  memory. No other unit was laid out, because the 4,588-cell epoch manager took 39 minutes to
-  route. `make gates-reset` passes on the synthesized netlists of `al1_epoch_mgr` and of
-  `al1_mshr` at the small build's sizes. `make gates` has not been run.
+  memory. No other unit was laid out, because the 4,921-cell epoch manager took 47 minutes from
+  synthesis to sign-off. `make gates-reset` also passes on the synthesized netlist of `al1_mshr`
+  at the small build's sizes. `make gates` has been run on `al1_epoch_mgr` only.
 - `atomic_ret_error` fails on the small build and is listed in `dv/known_failing.txt`. With seed 1
   a release reports the data error of a returning atomic whose last beat came one cycle before
   the previous release of the wave was offered, which the interface specification allows, but the
@@ -245,10 +261,6 @@ stimulus that reaches it has not been found, and `dv/coverage_waivers.txt` is em
   reference model's timing of atomic errors and is not fixed.
 - `make coverage` is outside CI because the cover point `cov_dr4_wc_data_pending` of design
   review DR-4 is never hit (see Coverage).
-- `make sweep` has not been run to completion. At seed 1 the builds `wide_e4` (64 KB, 2 ways,
-  4-bit epochs, 64 wave slots) and `small_e16` (16 KB, 16 ways, 16-bit epochs, 4 MSHRs, 2 wave
-  slots) passed all five of their tests. The other six builds have not been run. Each of their
-  testbench builds peaks near 4.4 GB.
 - A load accepted within 16 cycles of a failed write's acknowledgement may return the failed
   bytes. Under a storm of error acknowledgements the invalidates wait behind fills at stage A, so
   that bound is not guaranteed.
