@@ -24,7 +24,7 @@ Register map
    * - 0x000
      - ``ID``
      - RO
-     - Block identification, 0x414C3101.
+     - Block code and release number.
    * - 0x004
      - ``CONFIG0``
      - RO
@@ -97,9 +97,27 @@ Register map
 Identification and configuration
 --------------------------------
 
-``ID`` reads 0x414C3101 in every build. ``CONFIG0`` and ``CONFIG1`` give the parameter values that
-the block was built with, as plain binary numbers, so software can size its requests without a
-build table.
+``ID`` holds a fixed block code and the release number of the design. It is the same in every
+build and reads 0x414C3110 for release 1.0. ``CONFIG0`` and ``CONFIG1`` give the parameter values
+that the block was built with, as plain binary numbers, so software can size its requests without
+a build table.
+
+.. list-table:: ID (0x000), read-only
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Bits
+     - Field
+     - Value
+   * - 3:0
+     - ``MINOR``
+     - Minor release number (0).
+   * - 7:4
+     - ``MAJOR``
+     - Major release number (1).
+   * - 31:8
+     - ``BLOCK``
+     - Block code 0x414C31, the characters ``AL1`` in ASCII.
 
 .. list-table:: CONFIG0 (0x004), read-only
    :header-rows: 1

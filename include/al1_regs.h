@@ -21,8 +21,17 @@
 #define AL1_CNT_LANES_OFFSET   0x05Cu
 #define AL1_CNT_REDUCE_OFFSET  0x060u
 
-/* ID */
-#define AL1_ID_VALUE 0x414C3101u
+/* ID, the block code "AL1" in ASCII and the release number */
+#define AL1_ID_BLOCK_SHIFT 8u
+#define AL1_ID_BLOCK_MASK  0xFFFFFF00u
+#define AL1_ID_MAJOR_SHIFT 4u
+#define AL1_ID_MAJOR_MASK  0x000000F0u
+#define AL1_ID_MINOR_SHIFT 0u
+#define AL1_ID_MINOR_MASK  0x0000000Fu
+#define AL1_ID_BLOCK       0x414C31u
+#define AL1_ID_MAJOR       1u
+#define AL1_ID_MINOR       0u
+#define AL1_ID_VALUE       0x414C3110u
 
 /* CONFIG0 */
 #define AL1_CONFIG0_CACHE_KB_SHIFT 0u

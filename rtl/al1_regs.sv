@@ -39,7 +39,12 @@ module al1_regs
   localparam int unsigned WordW = ApbAddrW - 2;
   localparam int unsigned Causes = 1 << $bits(err_cause_e);
   localparam int unsigned Counters = 9;
-  localparam logic [ApbDataW-1:0] IdValue = 32'h414C_3101;
+
+  // block code "AL1" in ASCII, then the release number
+  localparam logic [23:0] IdBlock = 24'h414C31;
+  localparam logic [3:0] IdMajor = 4'd1;
+  localparam logic [3:0] IdMinor = 4'd0;
+  localparam logic [ApbDataW-1:0] IdValue = {IdBlock, IdMajor, IdMinor};
 
   // word offsets
   localparam logic [WordW-1:0] AddrId = WordW'(12'h000 >> 2);

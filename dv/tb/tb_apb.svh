@@ -21,7 +21,12 @@ localparam logic [ApbAddrW-1:0] ApbCntRelease = 12'h058;
 localparam logic [ApbAddrW-1:0] ApbCntLanes = 12'h05C;
 localparam logic [ApbAddrW-1:0] ApbCntReduce = 12'h060;
 
-localparam logic [ApbDataW-1:0] ApbIdValue = 32'h414C_3101;
+// ID fields of release 1.0
+localparam logic [23:0] ApbIdBlock = 24'h414C31;
+localparam logic [3:0] ApbIdMajor = 4'd1;
+localparam logic [3:0] ApbIdMinor = 4'd0;
+localparam logic [ApbDataW-1:0] ApbIdValue = {ApbIdBlock, ApbIdMajor, ApbIdMinor};
+
 localparam logic [ApbDataW-1:0] ApbCtrlMask = 32'h0000_FF01;
 localparam logic [ApbDataW-1:0] ApbTimeoutReset = 32'h0040_0040;
 localparam logic [ApbDataW-1:0] ApbErrStatusMask = 32'h0000_1FFE;

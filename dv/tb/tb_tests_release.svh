@@ -131,7 +131,13 @@ task automatic release_test_build_id();
   apb_read(ApbConfig0, config0);
   apb_read(ApbConfig1, config1);
   $display("ID %h CONFIG0 %h CONFIG1 %h", id, config0, config1);
-  if (id != 32'h414C_3101) u_ref.fail($sformatf("ID reads %h, expected 414c3101", id));
+  if (id[31:8] != ApbIdBlock) begin
+    u_ref.fail($sformatf("ID.BLOCK reads %h, expected %h", id[31:8], ApbIdBlock));
+  end
+  if (id[7:4] != ApbIdMajor || id[3:0] != ApbIdMinor) begin
+    u_ref.fail($sformatf("ID gives release %0d.%0d, expected %0d.%0d", id[7:4], id[3:0],
+                         ApbIdMajor, ApbIdMinor));
+  end
 
   // fields the parameter sweep leaves alone
   if (config0[7:0] != ReleaseCacheKb) begin

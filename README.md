@@ -1,5 +1,7 @@
 # Alluvium-L1
 
+Release 1.0, which the `ID` register reports as 0x414C3110.
+
 Alluvium-L1 is a scoped-coherence vector L1 data cache for one GPU compute unit, written in
 SystemVerilog for the ASAP7 PDK at 450 MHz. It takes one coalesced 128-byte line request per
 cycle, returns loads in order per wave, and talks to the L2 slices over a credit-based link. The
@@ -59,8 +61,9 @@ acquire costs a few cycles whatever the cache size.
   are written through. Device and system no-return atomics merge in a reduction combining buffer
   and leave as one message per entry. Returning atomics go to L2 and their old values return in
   per-wave order.
-- APB register block with build identification, the write-combining and combining timeouts,
-  sweeper pacing, sticky error status with the failing line, an interrupt and event counters.
+- APB register block with the release number and build identification, the write-combining
+  and combining timeouts, sweeper pacing, sticky error status with the failing line, an interrupt
+  and event counters.
   The register map is in `include/al1_regs.h`.
 
 ## Builds
