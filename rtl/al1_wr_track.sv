@@ -609,4 +609,51 @@ module al1_wr_track
   `AL1_ASSERT_INIT(QueueDepthLegal, RelQueueDepth >= 2)
   `AL1_ASSERT_INIT(InvalHoldsEveryTag, InvalDepth >= WriteTags)
 
+`ifndef SYNTHESIS
+  // Release completion bound. A wave counts the cycles since its write counters cleared and its
+  // last store or release passed C. A system release counts as an outstanding write until its
+  // acknowledgement. Cycles in which a finished release of the wave waits for the lane, or its
+  // deferred flip waits at A, are not counted, because other waves and the front side set them.
+  localparam int unsigned ReleaseBound = RelQueueDepth + 4;
+  localparam int unsigned WaitW = $clog2(ReleaseBound + 2);
+
+  logic [WaitW-1:0] release_wait_q[Waves];
+  logic [Waves-1:0] release_busy;
+  logic [Waves-1:0] release_held;
+  logic [Waves-1:0] release_open;
+
+  always_comb begin
+    for (int unsigned w = 0; w < Waves; w++) begin
+      logic system_wait;
+      logic lane_own;
+      system_wait = rel_q[w][work_slot[w]].sys
+          && rel_q[w][work_slot[w]].state inside {REL_DRAIN, REL_SYS_ISSUED, REL_SYS_ACK};
+      lane_own = rel_cpl_valid_o && rel_cpl_o.wave == wave_t'(w);
+      release_busy[w] = !count_zero[0][w] || !count_zero[1][w]
+          || (c_wave_hit[w] && (c_join_i || c_release)) || (pending[w] && system_wait);
+      release_held[w] = (head_done[w] && !pop[w]) || (relflip_want[w] && !relflip_admit[w])
+          || (lane_own && !rel_cpl_ready_i);
+      release_open[w] = rel_q[w][0].valid || lane_own;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned w = 0; w < Waves; w++) release_wait_q[w] <= '0;
+    end else begin
+      for (int unsigned w = 0; w < Waves; w++) begin
+        if (release_busy[w]) begin
+          release_wait_q[w] <= '0;
+        end else if (!release_held[w] && 32'(release_wait_q[w]) <= ReleaseBound) begin
+          release_wait_q[w] <= release_wait_q[w] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar w = 0; w < Waves; w++) begin : g_release_bound
+    `AL1_ASSERT(ReleaseWithinBound, release_open[w] |-> 32'(release_wait_q[w]) <= ReleaseBound)
+  end
+`endif
+
 endmodule
