@@ -479,6 +479,11 @@ writes issued before it.
 A system release drains its old phase first. It then requests a system release operation, which
 pushes the system release message at C, and it completes on that message's acknowledgement.
 
+Once a wave has no write outstanding, its pending releases are accepted on the lane within
+``RelQueueDepth`` + 6 cycles (10) of the later of its last write acknowledgement and its last store
+or release at C. Cycles in which a completion of the wave waits for the lane, or its deferred flip
+waits at A, are not counted, and a system release counts its own message as an outstanding write.
+
 A release completes with the error flag when its system message was acknowledged with an error, or
 when its wave's error bit is set in the cycle its completion is loaded into the release lane
 register. Loading a legal release clears the bit, so each error acknowledgement is reported once, by

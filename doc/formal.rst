@@ -31,7 +31,7 @@ The RTL carries the same rules as concurrent assertions, which run in every top-
    * - ``epoch_acquire``
      - ``AcqNextCycle`` (``al1_epoch_mgr``)
    * - ``epoch_release``
-     - none yet, because the bound holds only while deferred flips are admitted at once
+     - ``ReleaseWithinBound`` (``al1_wr_track``), in the general form given below
 
 The link harness models stage C and the L2. Stage C reserves and pushes messages as the outbound
 queue expects them, reads reuse an MSHR index only after its fill was taken, and the atomic unit
@@ -55,6 +55,28 @@ The release harness models stage C and the link for the write tracking unit. Sto
 wave in its current phase, writes are sent on free tags with a wave and phase that joined them,
 and each is acknowledged once. The release lane is always ready and a deferred phase flip is
 admitted at A in the cycle it is offered. System releases are not included.
+
+In simulation the bound is checked in a form that holds without these limits. ``ReleaseWithinBound``
+in ``al1_wr_track`` counts, for each wave, the cycles after its write counters clear, which is two
+cycles after the last acknowledgement reaches the unit, and after its last store or release passes
+C. A system release counts as an outstanding write until its system message is acknowledged. Cycles
+in which a finished release of the wave waits for the lane, because ``rel_cpl_ready_i`` is low or
+another wave takes the lane, and cycles in which its deferred flip is offered but not admitted at A
+are not counted. While a release of the wave has not been accepted, the count must not exceed
+``RelQueueDepth`` + 4, which is 8 in both builds. The longest case is a release that drains on the
+acknowledgement with three deferred releases behind it, which complete one per cycle after their
+shared flip.
+
+A completion is therefore accepted within ``RelQueueDepth`` + 6 counted cycles of the last
+acknowledgement, which is 10 cycles in both builds and 8 with the two queue places of the proof. The
+proof's bound is one cycle longer because it also counts the cycles in which the other wave takes
+the lane or the flip.
+
+The count was also checked on a copy of the release harness that reads it as an immediate assertion,
+with the lane ready at random, a flip admitted in any cycle in which it is offered, and system
+releases whose messages are sent and acknowledged at random. It passed at depth 24 with two release
+queue places and at depth 28 with four, and with a bound one lower it failed at steps 13 and 16.
+That copy is not part of ``make formal``.
 
 .. list-table::
    :header-rows: 1

@@ -267,7 +267,11 @@ stimulus that reaches it has not been found, and `dv/coverage_waivers.txt` is em
   tests keep remote units off the lines that workgroup atomics use.
 - The release completion bound of the formal proof `epoch_release` (9 cycles after the last
   acknowledgement) holds with the release lane always ready and a deferred phase flip admitted at
-  once, and system releases are left out. No concurrent assertion checks it in simulation.
+  once, and system releases are left out. In simulation the concurrent assertion
+  `ReleaseWithinBound` checks the general bound of the formal proofs reference (10 cycles in both
+  builds, not counting the cycles in which a completion waits for the lane or a deferred flip waits
+  at A). That general bound was checked formally only on a copy of the proof harness, outside
+  `make formal`.
 - The check of line epochs at stage C and the testbench monitor see a line only when it is read.
   A line whose age has wrapped a whole counter range reads as young again, so only the formal
   proof `epoch_window_line` (4 sets, bounded at depth 32) tracks a line's true age.
