@@ -614,6 +614,8 @@ module al1_wr_track
   // last store or release passed C. A system release counts as an outstanding write until its
   // acknowledgement. Cycles in which a finished release of the wave waits for the lane, or its
   // deferred flip waits at A, are not counted, because other waves and the front side set them.
+  // The longest case is a drain on the last acknowledgement with a full queue of deferred
+  // releases behind it, which leave one per cycle after their shared flip.
   localparam int unsigned ReleaseBound = RelQueueDepth + 4;
   localparam int unsigned WaitW = $clog2(ReleaseBound + 2);
 
