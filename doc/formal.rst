@@ -78,6 +78,13 @@ releases whose messages are sent and acknowledged at random. It passed at depth 
 queue places and at depth 28 with four, and with a bound one lower it failed at steps 13 and 16.
 That copy is not part of ``make formal``.
 
+``ReleaseWithinBound`` ran without firing at seed 1 on both builds in the nine tests of
+``RELEASE_TESTS`` (``dv/tests_release.mk``) and in ``dr3_release``, ``dr5_sys_release``,
+``dr7_release_pair``, ``dr12_release_burst``, ``cover_releases``, ``epoch_window``,
+``rel_lane_stall``, ``sys_release_order``, ``random_mix`` and ``regs_access``. A count printed from
+a copy of the unit reached 6 in several of these tests and 7 in ``random_mix`` on the large build.
+The other top-level tests have not been run with it.
+
 .. list-table::
    :header-rows: 1
    :widths: 14 12 18 34 10 12
