@@ -1,5 +1,7 @@
 # Alluvium-L1
 
+Release 1.0, which the `ID` register reports as 0x414C3110.
+
 Alluvium-L1 is a scoped-coherence vector L1 data cache for one GPU compute unit, written in
 SystemVerilog for the ASAP7 PDK at 450 MHz. It takes one coalesced 128-byte line request per
 cycle, returns loads in order per wave, and talks to the L2 slices over a credit-based link. The
@@ -59,8 +61,9 @@ acquire costs a few cycles whatever the cache size.
   are written through. Device and system no-return atomics merge in a reduction combining buffer
   and leave as one message per entry. Returning atomics go to L2 and their old values return in
   per-wave order.
-- APB register block with build identification, the write-combining and combining timeouts,
-  sweeper pacing, sticky error status with the failing line, an interrupt and event counters.
+- APB register block with the release number and build identification, the write-combining
+  and combining timeouts, sweeper pacing, sticky error status with the failing line, an interrupt
+  and event counters.
   The register map is in `include/al1_regs.h`.
 
 ## Builds
@@ -276,7 +279,11 @@ stimulus that reaches it has not been found, and `dv/coverage_waivers.txt` is em
   tests keep remote units off the lines that workgroup atomics use.
 - The release completion bound of the formal proof `epoch_release` (9 cycles after the last
   acknowledgement) holds with the release lane always ready and a deferred phase flip admitted at
-  once, and system releases are left out. No concurrent assertion checks it in simulation.
+  once, and system releases are left out. In simulation the concurrent assertion
+  `ReleaseWithinBound` checks the general bound of the formal proofs reference (10 cycles in both
+  builds, not counting the cycles in which a completion waits for the lane or a deferred flip waits
+  at A). That general bound was checked formally only on a copy of the proof harness, outside
+  `make formal`.
 - The check of line epochs at stage C and the testbench monitor see a line only when it is read.
   A line whose age has wrapped a whole counter range reads as young again, so only the formal
   proof `epoch_window_line` (4 sets, bounded at depth 32) tracks a line's true age.
