@@ -1,9 +1,10 @@
 TOP_TESTS := smoke random_mix random_mix_wide dr1_store_fill dr2_pairs dr3_release dr10_illegal \
   leader_wave evict_race evict_race_timed sys_release_order rel_lane_stall overcredit stream_miss hit_stream acquire_latency
 
-include dv/tests_epoch.mk dv/tests_regs.mk dv/tests_atomic.mk dv/tests_cover.mk dv/tests_release.mk
+include dv/tests_epoch.mk dv/tests_regs.mk dv/tests_atomic.mk dv/tests_cover.mk dv/tests_release.mk \
+  dv/tests_corner.mk
 
 TESTS_LARGE := $(TOP_TESTS) $(EPOCH_TESTS) $(REGS_TESTS) $(ATOMIC_TESTS) $(COVER_TESTS) \
-  $(RELEASE_TESTS)
+  $(RELEASE_TESTS) $(CORNER_TESTS)
 TESTS_SMALL := $(TOP_TESTS) $(EPOCH_TESTS) $(REGS_TESTS) $(ATOMIC_TESTS) $(COVER_TESTS) \
-  $(RELEASE_TESTS)
+  $(RELEASE_TESTS) $(CORNER_TESTS)

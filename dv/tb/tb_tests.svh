@@ -708,6 +708,7 @@ endtask
 `include "tb_tests_atomic.svh"
 `include "tb_tests_cover.svh"
 `include "tb_tests_release.svh"
+`include "tb_tests_corner.svh"
 
 initial begin
   rst_n = 1'b1;

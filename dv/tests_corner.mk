@@ -1,0 +1,1 @@
+CORNER_TESTS := corner_err_same_cycle corner_credit_same_cycle
