@@ -386,6 +386,34 @@ run on both builds and check every result against the reference model like any o
      - a returning atomic answered with a data error and a reduction acknowledged with an error,
        with the error status checked after each
 
+Corner tests
+------------
+
+These top-level tests place two events in one cycle that the functional tests reach only by
+chance. They run on both builds, and each one counts in the testbench the cycles in which the
+events met and fails when there were none.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Traffic and checks
+   * - ``corner_err_same_cycle``
+     - A scope-3 store against a read answered with the error flag, then against a write
+       acknowledged with it. A lone run of each gives the edge of its report from the rise of
+       ``irq_o``, and the store is then placed so that its report comes from three cycles before
+       that of the link error to three after. Every run checks ``ERR_STATUS``, ``ERR_INFO``, the
+       error line, the interrupt, the clearing of each status bit on its own, the waiting loads or
+       the writer's release, the release of the store's wave, and the hit, miss, merge and release
+       counts.
+   * - ``corner_credit_same_cycle``
+     - Misses and stores while the L2 returns request and write-data credits after a fixed delay,
+       swept from 0 to 24 cycles and then drawn from 0 to 16, then fills held in the response buffer behind a stream of stores,
+       so that acknowledgements take the L2's last response credit. The credits of every channel
+       are counted at the ports. At the end every credit is back, and with returns held back the
+       L1 spends exactly ``ReqCredits`` request credits and ``WdCredits`` write-data credits.
+
 Status
 ------
 

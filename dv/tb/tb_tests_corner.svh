@@ -28,6 +28,8 @@ int unsigned corner_wd_spent_at_return = 0;
 int unsigned corner_ack_last = 0;
 int unsigned corner_ack_meets = 0;
 int unsigned corner_ack_with_return = 0;
+longint corner_req_sends[$];
+longint corner_wd_sends[$];
 
 always @(posedge clk) begin
   if (!rst_n) begin
@@ -57,6 +59,7 @@ always @(posedge clk) begin
     if (link_req_valid && link_req_credit && corner_req_held == 1) corner_req_meets++;
     corner_req_held += int'(link_req_credit) - int'(link_req_valid);
     corner_req_sent += link_req_valid;
+    if (link_req_valid) corner_req_sends.push_back(corner_edge);
     corner_req_returned += link_req_credit;
     if (corner_req_held > int'(ReqCredits)) u_ref.fail("L2 returned more request credits than it took");
 
@@ -68,6 +71,7 @@ always @(posedge clk) begin
     if (link_wd_valid && link_wd_credit && corner_wd_held == 1) corner_wd_meets++;
     corner_wd_held += int'(link_wd_credit) - int'(link_wd_valid);
     corner_wd_sent += link_wd_valid;
+    if (link_wd_valid) corner_wd_sends.push_back(corner_edge);
     corner_wd_returned += link_wd_credit;
     if (corner_wd_held > int'(WdCredits)) u_ref.fail("L2 returned more write-data credits than it took");
 
@@ -345,9 +349,11 @@ task automatic corner_test_credit_same_cycle();
   foreach (warm[i]) void'(send_load(0, warm[i]));
   wait_quiet();
 
-  // request and write-data channels
-  for (int unsigned delay = 0; delay <= 12; delay++) begin
-    u_l2.set_credit_delay(delay, delay);
+  // Request and write-data channels. The delay runs past three cycles per request over the
+  // credits, because the small build does not send a request in every cycle.
+  for (int unsigned delay = 0; delay <= 3 * ReqCredits + 4; delay++) begin
+    if (delay > 3 * ReqCredits) u_l2.set_credit_delay(0, 16);
+    else u_l2.set_credit_delay(delay, delay);
     for (int unsigned n = 0; n < 2 * ReqCredits + 4; n++) void'(send_load(n % Waves, fresh_line()));
     for (int unsigned n = 0; n < 2 * WdCredits; n++) begin
       void'(send_store(n % Waves, n % 3 == 0 ? warm[n % 8] : fresh_line(),
@@ -359,6 +365,51 @@ task automatic corner_test_credit_same_cycle();
     end
     wait_quiet();
   end
+  // With returns held back, the span of the sends on the credits gives the delay at which the
+  // first return meets the last credit.
+  for (int unsigned channel = 0; channel < 2; channel++) begin
+    longint span;
+    u_l2.set_credit_delay(0, 2);
+    regs_settle();
+    corner_wait_credits();
+    u_l2.set_credit_delay(200, 200);
+    corner_req_sends.delete();
+    corner_wd_sends.delete();
+    if (channel == 0) begin
+      for (int unsigned n = 0; n < ReqCredits + 4 && n < Mshrs; n++) begin
+        void'(send_load(n % Waves, fresh_line()));
+      end
+    end else begin
+      for (int unsigned n = 0; n < 6; n++) void'(send_store(n % Waves, fresh_line(), '1));
+    end
+    wait_cycles(150);
+    if (channel == 0 ? corner_req_sends.size() < ReqCredits : corner_wd_sends.size() < WdCredits) begin
+      u_ref.fail($sformatf("%0d requests and %0d write-data beats sent on the credits held",
+                           corner_req_sends.size(), corner_wd_sends.size()));
+      break;
+    end
+    span = channel == 0 ? corner_req_sends[ReqCredits-1] - corner_req_sends[0] :
+        corner_wd_sends[WdCredits-1] - corner_wd_sends[0];
+    u_l2.set_credit_delay(0, 2);
+    wait_quiet();
+    for (int delay = span - 2; delay <= span + 1; delay++) begin
+      regs_settle();
+      corner_wait_credits();
+      u_l2.set_credit_delay(delay < 0 ? 0 : delay, delay < 0 ? 0 : delay);
+      if (channel == 0) begin
+        for (int unsigned n = 0; n < ReqCredits + 4 && n < Mshrs; n++) begin
+          void'(send_load(n % Waves, fresh_line()));
+        end
+      end else begin
+        for (int unsigned n = 0; n < 6; n++) void'(send_store(n % Waves, fresh_line(), '1));
+      end
+      wait_quiet();
+    end
+    $display("%s: %0d cycles from the first send to the last on the credits held",
+             channel == 0 ? "requests" : "write-data beats", span);
+  end
+  u_l2.set_credit_delay(0, 1);
+
   $display("request credit returned as the last was spent: %0d times, write-data: %0d times",
            corner_req_meets, corner_wd_meets);
   $display("credits spent in the cycle of their return: %0d request, %0d write-data",
