@@ -61,7 +61,8 @@ always @(posedge clk) begin
     corner_req_sent += link_req_valid;
     if (link_req_valid) corner_req_sends.push_back(corner_edge);
     corner_req_returned += link_req_credit;
-    if (corner_req_held > int'(ReqCredits)) u_ref.fail("L2 returned more request credits than it took");
+    if (corner_req_held > int'(ReqCredits))
+      u_ref.fail("L2 returned more request credits than it took");
 
     // write-data channel
     if (link_wd_valid && corner_wd_held == 0) begin
@@ -73,7 +74,8 @@ always @(posedge clk) begin
     corner_wd_sent += link_wd_valid;
     if (link_wd_valid) corner_wd_sends.push_back(corner_edge);
     corner_wd_returned += link_wd_credit;
-    if (corner_wd_held > int'(WdCredits)) u_ref.fail("L2 returned more write-data credits than it took");
+    if (corner_wd_held > int'(WdCredits))
+      u_ref.fail("L2 returned more write-data credits than it took");
 
     // response channel, where the L1 returns the credits
     if (link_rsp_valid && corner_rsp_held == 0) begin
@@ -88,8 +90,11 @@ always @(posedge clk) begin
     end
     corner_rsp_held += int'(link_rsp_credit) - int'(link_rsp_valid);
     if (corner_rsp_held > int'(RspCredits)) begin
-      u_ref.fail($sformatf("the L1 returned response credits beyond the beats: %0d held, %0d granted",
-                           corner_rsp_held, RspCredits));
+      u_ref.fail($sformatf(
+                 "the L1 returned response credits beyond the beats: %0d held, %0d granted",
+                 corner_rsp_held,
+                 RspCredits
+                 ));
     end
   end
 end
@@ -158,6 +163,12 @@ task automatic corner_err_run(bit ack, int unsigned mode, int offset, longint li
   longint loads_before;
   longint releases_before;
   longint reads_before;
+  longint hits;
+  longint misses;
+  longint merges;
+  longint releases;
+  longint loads;
+  longint reads;
   string what = $sformatf("%s mode %0d offset %0d", ack ? "LINK_ACK" : "LINK_DATA", mode, offset);
 
   touch(x);
@@ -170,9 +181,9 @@ task automatic corner_err_run(bit ack, int unsigned mode, int offset, longint li
   @(negedge clk);
   corner_watch_kind = ack ? LINK_WRITE : LINK_READ;
   corner_watch_line = x;
-  corner_req_edge = -1;
-  corner_beat_edge = -1;
-  corner_irq_first = -1;
+  corner_req_edge   = -1;
+  corner_beat_edge  = -1;
+  corner_irq_first  = -1;
 
   // link side: the first load misses and the second merges, or a store and its release
   if (mode != 2) begin
@@ -219,26 +230,37 @@ task automatic corner_err_run(bit ack, int unsigned mode, int offset, longint li
     if (t.irq_first - 1 != (link_first ? link_report : pipe_report)) begin
       u_ref.fail($sformatf(
                  "%s: interrupt from edge %0d, but the lone runs put the reports at %0d (store) and %0d (link)",
-                 what, t.irq_first, pipe_report, link_report));
+                 what,
+                 t.irq_first,
+                 pipe_report,
+                 link_report
+                 ));
     end
     if (info != (link_first ? (ack ? ERR_LINK_ACK : ERR_LINK_DATA) : ERR_BAD_SCOPE) ||
         line != (link_first ? '0 : p)) begin
       u_ref.fail($sformatf(
                  "%s: store reported at edge %0d, link error at %0d: ERR_INFO %h line %h, expected %0d line %h",
-                 what, pipe_report, link_report, info, line,
+                 what,
+                 pipe_report,
+                 link_report,
+                 info,
+                 line,
                  link_first ? (ack ? ERR_LINK_ACK : ERR_LINK_DATA) : ERR_BAD_SCOPE,
-                 link_first ? '0 : p));
+                 link_first ? '0 : p
+                 ));
     end
   end else if (mode == 1) begin
     if (info != (ack ? ERR_LINK_ACK : ERR_LINK_DATA) || line != '0) begin
       u_ref.fail($sformatf("%s: ERR_INFO %h line %h", what, info, line));
     end
   end else if (info != ERR_BAD_SCOPE || line != p) begin
-    u_ref.fail($sformatf("%s: ERR_INFO %h line %h, expected %0d line %h", what, info, line,
-                         ERR_BAD_SCOPE, p));
+    u_ref.fail($sformatf(
+               "%s: ERR_INFO %h line %h, expected %0d line %h", what, info, line, ERR_BAD_SCOPE, p
+               ));
   end
   @(posedge clk);
-  if (irq !== 1'b1) u_ref.fail($sformatf("%s: irq %b with IRQ_EN set and ERR_STATUS %h", what, irq, status));
+  if (irq !== 1'b1)
+    u_ref.fail($sformatf("%s: irq %b with IRQ_EN set and ERR_STATUS %h", what, irq, status));
 
   // sticky bits: a zero write changes nothing, each bit clears alone, the record stays
   apb_write(ApbErrStatus, 0);
@@ -259,12 +281,15 @@ task automatic corner_err_run(bit ack, int unsigned mode, int offset, longint li
     if (ack) begin
       if (corner_rel_flags[writer].size() != flags_before + 1 ||
           corner_rel_flags[writer][flags_before] !== 1'b1) begin
-        u_ref.fail($sformatf("%s: the writer's release did not complete once with the error flag",
-                             what));
+        u_ref.fail($sformatf(
+                   "%s: the writer's release did not complete once with the error flag", what));
       end
     end else if (u_ref.error_responses != errors_before + 2) begin
-      u_ref.fail($sformatf("%s: %0d of the 2 waiting loads returned the error", what,
-                           u_ref.error_responses - errors_before));
+      u_ref.fail($sformatf(
+                 "%s: %0d of the 2 waiting loads returned the error",
+                 what,
+                 u_ref.error_responses - errors_before
+                 ));
     end
   end
   void'(send_release(Waves - 1));
@@ -273,20 +298,32 @@ task automatic corner_err_run(bit ack, int unsigned mode, int offset, longint li
   regs_settle();
   if (corner_rel_flags[Waves-1].size() != bad_flags_before + 1 ||
       corner_rel_flags[Waves-1][bad_flags_before] !== 1'b0) begin
-    u_ref.fail($sformatf("%s: the release after the scope-3 store did not complete once without error",
-                         what));
+    u_ref.fail($sformatf(
+               "%s: the release after the scope-3 store did not complete once without error", what
+               ));
   end
 
   // counting: legal loads only, every release, and one read per miss that did not merge
   regs_read_counts(counts_after);
-  if (counts_after.hit + counts_after.miss - counts_before.hit - counts_before.miss != u_ref.loads_legal - loads_before ||
-      counts_after.releases - counts_before.releases != u_ref.rel_completed - releases_before ||
-      counts_after.miss - counts_before.miss != counts_after.merge - counts_before.merge + regs_reads - reads_before) begin
+  hits = counts_after.hit - counts_before.hit;
+  misses = counts_after.miss - counts_before.miss;
+  merges = counts_after.merge - counts_before.merge;
+  releases = counts_after.releases - counts_before.releases;
+  loads = u_ref.loads_legal - loads_before;
+  reads = regs_reads - reads_before;
+  if (hits + misses != loads || misses != merges + reads ||
+      releases != u_ref.rel_completed - releases_before) begin
     u_ref.fail($sformatf(
                "%s: counters moved by hit %0d miss %0d merge %0d release %0d for %0d loads, %0d releases, %0d reads",
-               what, counts_after.hit - counts_before.hit, counts_after.miss - counts_before.miss, counts_after.merge - counts_before.merge,
-               counts_after.releases - counts_before.releases, u_ref.loads_legal - loads_before,
-               u_ref.rel_completed - releases_before, regs_reads - reads_before));
+               what,
+               hits,
+               misses,
+               merges,
+               releases,
+               loads,
+               u_ref.rel_completed - releases_before,
+               reads
+               ));
   end
 endtask
 
@@ -313,8 +350,9 @@ task automatic corner_test_err_same_cycle();
     corner_err_run(ack, 1, 0, 0, 0, 0, t);
     link_delay = t.irq_first - 1 - t.beat_edge;
     beat_after = t.beat_edge - t.req_edge;
-    $display("%s: scope-3 store reported %0d edges after its handshake, link error %0d edges after its beat, beat %0d edges after the request",
-             ack ? "LINK_ACK" : "LINK_DATA", pipe_delay, link_delay, beat_after);
+    $display(
+        "%s: scope-3 store reported %0d edges after its handshake, link error %0d edges after its beat, beat %0d edges after the request",
+        ack ? "LINK_ACK" : "LINK_DATA", pipe_delay, link_delay, beat_after);
 
     for (int offset = -3; offset <= 3; offset++) begin
       corner_err_run(ack, 0, offset, link_delay, pipe_delay, beat_after, t);
@@ -322,11 +360,14 @@ task automatic corner_test_err_same_cycle();
       else if (t.accept_edge + pipe_delay < t.beat_edge + link_delay) pipe_first[kind]++;
       else link_first[kind]++;
     end
-    $display("%s: %0d runs with both errors in one cycle, %0d with the store first, %0d with the link error first",
-             ack ? "LINK_ACK" : "LINK_DATA", same_cycle[kind], pipe_first[kind], link_first[kind]);
+    $display(
+        "%s: %0d runs with both errors in one cycle, %0d with the store first, %0d with the link error first",
+        ack ? "LINK_ACK" : "LINK_DATA", same_cycle[kind], pipe_first[kind], link_first[kind]);
     if (same_cycle[kind] == 0 || pipe_first[kind] == 0 || link_first[kind] == 0) begin
-      u_ref.fail($sformatf("%s: the sweep did not reach the same cycle and both sides of it",
-                           ack ? "LINK_ACK" : "LINK_DATA"));
+      u_ref.fail($sformatf(
+                 "%s: the sweep did not reach the same cycle and both sides of it",
+                 ack ? "LINK_ACK" : "LINK_DATA"
+                 ));
     end
   end
   apb_write(ApbCtrl, 0);
@@ -356,7 +397,7 @@ task automatic corner_test_credit_same_cycle();
     else u_l2.set_credit_delay(delay, delay);
     for (int unsigned n = 0; n < 2 * ReqCredits + 4; n++) void'(send_load(n % Waves, fresh_line()));
     for (int unsigned n = 0; n < 2 * WdCredits; n++) begin
-      void'(send_store(n % Waves, n % 3 == 0 ? warm[n % 8] : fresh_line(),
+      void'(send_store(n % Waves, n % 3 == 0 ? warm[n%8] : fresh_line(),
                        lane_bytes(lane_mask_t'($urandom()) | 1)));
     end
     for (int unsigned n = 0; n < 12; n++) begin
@@ -383,9 +424,13 @@ task automatic corner_test_credit_same_cycle();
       for (int unsigned n = 0; n < 6; n++) void'(send_store(n % Waves, fresh_line(), '1));
     end
     wait_cycles(150);
-    if (channel == 0 ? corner_req_sends.size() < ReqCredits : corner_wd_sends.size() < WdCredits) begin
-      u_ref.fail($sformatf("%0d requests and %0d write-data beats sent on the credits held",
-                           corner_req_sends.size(), corner_wd_sends.size()));
+    if (channel == 0 ? corner_req_sends.size() < ReqCredits :
+        corner_wd_sends.size() < WdCredits) begin
+      u_ref.fail($sformatf(
+                 "%0d requests and %0d write-data beats sent on the credits held",
+                 corner_req_sends.size(),
+                 corner_wd_sends.size()
+                 ));
       break;
     end
     span = channel == 0 ? corner_req_sends[ReqCredits-1] - corner_req_sends[0] :
@@ -430,34 +475,45 @@ task automatic corner_test_credit_same_cycle();
     start = u_ref.cycle;
     for (int unsigned n = 0; u_ref.cycle - start < 600; n++) begin
       while (u_coal.queued() > 4) @(posedge clk);
-      void'(send_store(n % Waves, warm[n%(round%4 < 2 ? warm.size() : 2)],
-                       lane_bytes(lane_mask_t'($urandom()) | 1)));
+      void'(send_store(
+          n % Waves, warm[n%(round%4<2?warm.size() : 2)], lane_bytes(lane_mask_t'($urandom()) | 1)
+      ));
     end
     u_coal.set_backpressure(0, 0, 0, 0);
     wait_quiet();
   end
-  $display("acknowledgements on the L2's last response credit: %0d, %0d of them in a cycle with a credit returned; %0d acknowledgements in such a cycle in all",
-           corner_ack_last, corner_ack_meets, corner_ack_with_return);
+  $display(
+      "acknowledgements on the L2's last response credit: %0d, %0d of them in a cycle with a credit returned; %0d acknowledgements in such a cycle in all",
+      corner_ack_last, corner_ack_meets, corner_ack_with_return);
   if (corner_ack_meets == 0) begin
-    u_ref.fail("no acknowledgement took the L2's last response credit in a cycle with a credit returned");
+    u_ref.fail(
+        "no acknowledgement took the L2's last response credit in a cycle with a credit returned");
   end
 
   // every credit is back, and the L1 can still spend each one
   regs_settle();
   corner_wait_credits();
   if (corner_req_held != ReqCredits || corner_wd_held != WdCredits || corner_rsp_held != RspCredits) begin
-    u_ref.fail($sformatf("credits held at rest: %0d request, %0d write-data, %0d response",
-                         corner_req_held, corner_wd_held, corner_rsp_held));
+    u_ref.fail($sformatf(
+               "credits held at rest: %0d request, %0d write-data, %0d response",
+               corner_req_held,
+               corner_wd_held,
+               corner_rsp_held
+               ));
   end
   u_l2.set_credit_delay(300, 300);
   req_before = corner_req_sent;
   returned_before = corner_req_returned;
-  for (int unsigned n = 0; n < ReqCredits + 4 && n < Mshrs; n++) void'(send_load(n % Waves, fresh_line()));
+  for (int unsigned n = 0; n < ReqCredits + 4 && n < Mshrs; n++)
+    void'(send_load(n % Waves, fresh_line()));
   wait_cycles(120);
   if (corner_req_sent - req_before != ReqCredits || corner_req_returned != returned_before) begin
-    u_ref.fail($sformatf("%0d read requests went out on %0d request credits (%0d returned)",
-                         corner_req_sent - req_before, ReqCredits,
-                         corner_req_returned - returned_before));
+    u_ref.fail($sformatf(
+               "%0d read requests went out on %0d request credits (%0d returned)",
+               corner_req_sent - req_before,
+               ReqCredits,
+               corner_req_returned - returned_before
+               ));
   end
   u_l2.set_credit_delay(0, 2);
   wait_quiet();
@@ -469,8 +525,12 @@ task automatic corner_test_credit_same_cycle();
   for (int unsigned n = 0; n < 6; n++) void'(send_store(n % Waves, fresh_line(), '1));
   wait_cycles(120);
   if (corner_wd_sent - wd_before != WdCredits || corner_wd_returned != returned_before) begin
-    u_ref.fail($sformatf("%0d write-data beats went out on %0d credits (%0d returned)",
-                         corner_wd_sent - wd_before, WdCredits, corner_wd_returned - returned_before));
+    u_ref.fail($sformatf(
+               "%0d write-data beats went out on %0d credits (%0d returned)",
+               corner_wd_sent - wd_before,
+               WdCredits,
+               corner_wd_returned - returned_before
+               ));
   end
   u_l2.set_credit_delay(0, 2);
   wait_quiet();
