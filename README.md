@@ -257,9 +257,10 @@ stimulus that reaches it has not been found, and `dv/coverage_waivers.txt` is em
   like that of a write.
 - The proof `link_pool` models an L2 that keeps the link protocol, so cut-off responses and beats
   beyond the credits are checked only by `tb_al1_rsp_buf` and the top-level link tests.
-- Not tested at the top level: a pipeline error and a link error recorded in the same cycle, the
-  wrap of the event counters, and the return of an acknowledgement's credit in its own cycle. The
-  sweeper figure of `sweep_slots` is read from the block's own `CNT_SWEEP` counter.
+- The wrap of the event counters is not tested. It takes at least 2^32 cycles, or 2^27 for
+  `CNT_LANES` at 32 lane operations a cycle, the counters cannot be written, and the top-level
+  testbench simulates about 700 to 1,300 cycles a second. The sweeper figure of `sweep_slots` is
+  read from the block's own `CNT_SWEEP` counter.
 - The reference model cannot order a remote operation against a pending workgroup atomic, so the
   tests keep remote units off the lines that workgroup atomics use.
 - The release completion bound of the formal proof `epoch_release` (9 cycles after the last
