@@ -409,10 +409,18 @@ events met and fails when there were none.
        counts.
    * - ``corner_credit_same_cycle``
      - Misses and stores while the L2 returns request and write-data credits after a fixed delay,
-       swept from 0 to 24 cycles and then drawn from 0 to 16, then fills held in the response buffer behind a stream of stores,
-       so that acknowledgements take the L2's last response credit. The credits of every channel
-       are counted at the ports. At the end every credit is back, and with returns held back the
-       L1 spends exactly ``ReqCredits`` request credits and ``WdCredits`` write-data credits.
+       swept from 0 to 24 cycles and then drawn from 0 to 16. A burst with returns held back gives
+       the cycles from the first send on the credits to the last, and the delay is then set from
+       two below that figure to one above it. Fills are then held in the response buffer behind a stream of stores, so that
+       acknowledgements take the L2's last response credit. The credits of every channel are
+       counted at the ports. At the end every credit is back, and with returns held back the L1
+       spends exactly ``ReqCredits`` request credits and ``WdCredits`` write-data credits.
+
+The same-cycle runs of seed 1 were one of seven for each link error in ``corner_err_same_cycle``
+on both builds. In ``corner_credit_same_cycle`` a credit came back as the L1 spent its last 115
+times for requests and 37 times for write data on the small build, and 41 and 35 times on the
+large build. An acknowledgement took the L2's last response credit in a cycle with a credit
+returned 157 times on the small build and 193 times on the large build.
 
 Status
 ------
