@@ -217,6 +217,7 @@ module al1_tag_pipe
   logic fill_ok;
   logic store_int_ok;
   logic store_int_outq;
+  logic store_inval;
 
   assign front_ok = req_valid_i &&
       (!need_mshr || mshr_avail_i) &&
@@ -236,6 +237,7 @@ module al1_tag_pipe
 
   assign store_int_outq = store_int_i.src inside {SRC_DRAIN, SRC_SYSREL, SRC_CMB_DRAIN};
   assign store_int_ok = store_int_valid_i && (!store_int_outq || outq_avail_i);
+  assign store_inval = store_int_valid_i && store_int_i.src == SRC_INVAL;
 
   // arbitration
   logic fill_turn_q;
@@ -252,6 +254,10 @@ module al1_tag_pipe
     grant_front     = 1'b0;
     if (!rst_ni) begin
       // nothing is admitted in reset
+    end else if (store_inval) begin
+      // An invalidate after a failed write goes ahead of fills too, so it is admitted a fixed
+      // number of cycles after its acknowledgement however many fills wait.
+      grant_store_int = 1'b1;
     end else if (fill_ok && (fill_turn_q || !front_ok)) begin
       grant_fill = 1'b1;
     end else if (store_int_ok && store_int_urgent_i) begin
@@ -704,6 +710,7 @@ module al1_tag_pipe
   `AL1_ASSERT(FillReadyNeedsValid, fill_ready_o |-> fill_valid_i)
   `AL1_ASSERT(StoreIntReadyNeedsValid, store_int_ready_o |-> store_int_valid_i)
   `AL1_ASSERT(SweepReadyNeedsValid, sweep_ready_o |-> sweep_valid_i)
+  `AL1_ASSERT(InvalNeverWaits, store_inval |-> store_int_ready_o)
   `AL1_ASSERT(OneAdmitPerCycle, $onehot0({grant_fill, grant_store_int, grant_sweep, grant_front}))
   `AL1_ASSERT(BankSlotsFree, (bank_busy_q & a_slots) == '0)
   `AL1_ASSERT(LineHeldOnce, grant_front && need_line |-> !front_held)

@@ -595,6 +595,12 @@ module al1_wr_track
   `AL1_ASSERT_NEVER(SysrelAckOutOfTurn, |ack_stray)
   `AL1_ASSERT_NEVER(ReleaseQueueGap, |queue_gap)
   `AL1_ASSERT_NEVER(InvalOverflow, inval_push && inval_full)
+
+  // Stage A takes an invalidate at once, so each one is admitted in the cycle after its push,
+  // four cycles after its acknowledgement beat arrived (five when it waited behind a cut-off
+  // atomic). The interface bound on loads after a failed write rests on this.
+  `AL1_ASSERT(InvalNextCycle, inval_push |=> inval_ready_i && inval_tag_o == $past(ack_index_q))
+
   `AL1_ASSERT_NEVER(RelflipReadyIdle, relflip_ready_i && !relflip_valid_o)
   `AL1_ASSERT_NEVER(SysrelReadyIdle, sysrel_ready_i && !sysrel_valid_o)
   `AL1_ASSERT_NEVER(InvalReadyIdle, inval_ready_i && !inval_valid_o)
