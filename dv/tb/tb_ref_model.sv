@@ -219,6 +219,11 @@ module tb_ref_model
   longint shared_error_from[WaveSlots];
   seq_q_t failed_on_tag[link_tag_t];
   int unsigned dead_grace;
+
+  // loads that would have read a failed store's bytes, accepted from dead_grace to 15 cycles
+  // after its error acknowledgement, so that a test can tell it reached the bound
+  longint dead_acked_at[longint];
+  int unsigned dead_near_loads;
   longint reset_cycle;
 
   // load errors must follow an error data response for their line when strict_load_errors is set
@@ -276,7 +281,8 @@ module tb_ref_model
     reduce_msgs = 0;
     atomic_msgs = 0;
     ack_errors_seen = 0;
-    dead_grace = 16;
+    dead_grace = 5;
+    dead_near_loads = 0;
     reset_cycle = 1;
     strict_load_errors = 0;
     loads_legal = 0;
@@ -1188,6 +1194,7 @@ module tb_ref_model
     foreach (failed_on_tag[tag][i]) begin
       longint s = failed_on_tag[tag][i];
       dead_after[s] = cycle + dead_grace;
+      dead_acked_at[s] = cycle;
       if (failed_wave.exists(s)) begin
         write_error_at[failed_wave[s]][s] = cycle;
         failed_wave.delete(s);
@@ -1345,6 +1352,7 @@ module tb_ref_model
 
   function automatic void check_load_data(load_t ld, rsp_t r);
     longint t_a;
+    bit near_dead = 0;
     t_a = ld.system ? ld.t_acc : acq_bound(ld.acq_seq);
     for (int unsigned lane = 0; lane < LineWords; lane++) begin
       if (!r.lanes[lane]) continue;
@@ -1361,6 +1369,10 @@ module tb_ref_model
         end
         for (int i = lower; i < history[k].size(); i++) begin
           version_t v = history[k][i];
+          if (v.kind == VER_DEAD && dead_acked_at.exists(v.seq) &&
+              ld.t_acc >= dead_after[v.seq] && ld.t_acc < dead_acked_at[v.seq] + 16) begin
+            near_dead = 1;
+          end
           if (v.kind == VER_DEAD && (ld.t_acc >= dead_after[v.seq] || never_loaded.exists(v.seq)))
             continue;
           if (v.t_vis <= cycle) begin
@@ -1387,6 +1399,7 @@ module tb_ref_model
         end
       end
     end
+    if (near_dead) dead_near_loads++;
   endfunction
 
   // a returning atomic gets exactly the value its operation was performed on

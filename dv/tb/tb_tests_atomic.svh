@@ -890,7 +890,7 @@ task automatic test_atomic_ack_error();
       regs_clear_errors();
     end
 
-    // past the grace of 16 cycles every load misses and reads L2
+    // well past the grace after the error every load misses and reads L2
     wait_cycles(20);
     reads_before = regs_reads_to(x);
     void'(send_load(reader, x));

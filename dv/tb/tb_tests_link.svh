@@ -27,6 +27,7 @@ bit link_background_on = 0;
 line_addr_t link_pool[$];
 line_addr_t link_cut_lines[$];
 bit link_storing = 0;
+int unsigned link_inval_fill_cycles = 0;
 
 // A lost beat makes its line's waiting loads fail. The strict load error check of the reference
 // model is told about it as if an error fill had arrived.
@@ -48,6 +49,10 @@ always @(posedge clk) begin
   end
   if (rst_n && req_valid) link_req_valid_cycles++;
   if (rst_n && req_valid && req_ready) link_req_taken_cycles++;
+  if (rst_n && u_dut.u_tag_pipe.store_int_valid_i && u_dut.u_tag_pipe.store_int_i.src == SRC_INVAL
+      && u_dut.u_tag_pipe.fill_valid_i) begin
+    link_inval_fill_cycles++;
+  end
 end
 
 task automatic link_wait_waves_done(int unsigned waves, string what);
@@ -365,6 +370,53 @@ task automatic link_test_beat_break_double();
   u_ref.strict_load_errors = 0;
 endtask
 
+// A store to a resident line fails while the fills of earlier misses arrive, and loads of the
+// line follow in every cycle from before the failed write is sent until well after its
+// acknowledgement. The reference model holds every load accepted five or more cycles after the
+// acknowledgement to the L2's data.
+task automatic link_ack_near();
+  int unsigned near_before = u_ref.dead_near_loads;
+  int unsigned misses = Large ? 8 : 6;
+  u_l2.set_fixed_latency(40);
+  for (int unsigned round = 0; round < 32; round++) begin
+    int unsigned w = round % Waves;
+    int unsigned reader = (round + 1) % Waves;
+    int unsigned acks = u_l2.ack_errors_injected;
+    line_addr_t x = fresh_line();
+    longint unsigned start;
+    void'(send_load(reader, x));
+    wait_quiet();
+
+    // reads ahead of the write, so their fills arrive with its acknowledgement
+    for (int unsigned i = 0; i < misses; i++) void'(send_load((reader + i) % Waves, fresh_line()));
+    void'(send_store(w, x, random_mask()));
+    void'(send_release(w));
+    start = u_ref.cycle;
+    while (u_l2.ack_errors_injected == acks && u_ref.cycle - start < 1000) begin
+      if (u_coal.queued() < 4) void'(send_load(reader, x, random_mask()));
+      @(posedge clk);
+    end
+    if (u_l2.ack_errors_injected == acks) begin
+      u_ref.fail($sformatf("round %0d: the write was never acknowledged with an error", round));
+    end
+    repeat (60) begin
+      if (u_coal.queued() < 4) begin
+        int unsigned other = $urandom_range(Waves - 1, 0);
+        if ($urandom_range(3, 0) == 0) void'(send_load(other, fresh_line()));
+        else void'(send_load(reader, x, random_mask()));
+      end
+      @(posedge clk);
+    end
+    wait_quiet();
+  end
+  $display("%0d loads accepted 5 to 15 cycles after an error acknowledgement of their line",
+           u_ref.dead_near_loads - near_before);
+  $display("%0d cycles with an invalidate and a fill offered at stage A", link_inval_fill_cycles);
+  if (u_ref.dead_near_loads == near_before) begin
+    u_ref.fail("no load was accepted 5 to 15 cycles after an error acknowledgement of its line");
+  end
+endtask
+
 // Every write is acknowledged with an error while the front side offers a request in every
 // cycle, most of them stores to many lines, so invalidates compete with fills and stores at A.
 task automatic link_test_ack_storm();
@@ -406,7 +458,10 @@ task automatic link_test_ack_storm();
     u_ref.fail($sformatf("only %0d acknowledgements with error for %0d write tags", storm_acks,
                          LinkWriteTags));
   end
+  link_ack_near();
+  if (link_inval_fill_cycles == 0) u_ref.fail("no invalidate met a fill at stage A");
   u_l2.set_ack_error_rate(0);
+  u_l2.set_random_latency(30, 90);
 
   // later loads of every line read what L2 holds
   wait_cycles(40);
