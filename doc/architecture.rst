@@ -169,9 +169,10 @@ Admission
 
 Stage A admits at most one operation per cycle, in this order of priority:
 
+#. an invalidate after a failed write,
 #. a fill, when it is the fill's turn or the front side cannot go,
-#. an urgent store-path operation (invalidate, system release, deferred phase flip, or a drain
-   that is overdue),
+#. another urgent store-path operation (system release, deferred phase flip, or a drain that is
+   overdue),
 #. an urgent sweeper visit, unless the front side offers an acquire or a release that can go,
 #. the front side,
 #. an ordinary drain,
@@ -180,6 +181,16 @@ Stage A admits at most one operation per cycle, in this order of priority:
 When a fill and a front-side request both wait they take turns, so the front side waits at most
 one cycle behind fills. An urgent sweeper visit goes ahead of loads and stores only, because an
 acquire must never wait for the sweeper.
+
+An invalidate needs no reservation and nothing can block it, so it is admitted in the cycle after
+its error acknowledgement reaches the invalidate queue, four cycles after the acknowledgement beat
+arrives on the link, or five when the acknowledgement waits behind that of a cut-off atomic. The
+link brings at most one acknowledgement per cycle, so the queue never holds an invalidate for more
+than that one cycle, and a load accepted five or more cycles after the beat looks up the line after
+its invalidate. Holding a load at A while an invalidate of its line is queued would also keep the
+bound, but it puts a compare against every queued line into the path of ``req_ready_o``. Fills,
+the sweeper and the other operations lose at most one slot per acknowledgement, and the sweeper
+has no bound in cycles to keep, because its debt grows only with epoch advances.
 
 A front-side request is admitted only when everything it may need is free. ``req_ready_o`` is
 the front-side grant itself, so it depends on ``req_valid_i`` and ``req_i`` and is low during
@@ -439,9 +450,9 @@ by write tag. An acknowledgement reads the table a cycle later and decrements th
 listed wave in its recorded phase. An acknowledgement with the error flag also sets the error bit
 of each listed wave and queues the line for an invalidate operation, because a resident
 copy may hold bytes that the L2 never took. The queue entry also carries the write tag, which
-the link keeps out of the free pool until the invalidate is admitted at A. The queue has one entry
-per write tag, so it cannot overflow, however many error acknowledgements arrive while stage A is
-busy.
+the link keeps out of the free pool until the invalidate is admitted at A. Stage A takes an
+invalidate in the cycle after it is queued (see Admission), and the queue keeps one entry per
+write tag, so its depth does not rest on that timing.
 
 Release sequencing
 ~~~~~~~~~~~~~~~~~~

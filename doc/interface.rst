@@ -492,8 +492,9 @@ sticky error status with its cause and line, and raises ``irq_o`` when the inter
 
 A data response with the error flag returns the error flag to every load waiting for the line and
 installs nothing. An acknowledgement with the error flag means the write was not performed. The
-L1 invalidates the line through an internal operation, so a load accepted within 16 cycles of the
-acknowledgement may still return the bytes of the failed write, and later loads read the L2.
+L1 invalidates the line through an internal operation, so a load accepted up to four cycles after
+the acknowledgement beat may still return the bytes of the failed write, and a load accepted five
+or more cycles after it reads the L2.
 
 A failed write is reported exactly once to every wave that had a store, reduction or atomic in it.
 It is reported by the first legal release of that wave whose completion is offered on the release
