@@ -171,7 +171,8 @@ assumed. ``tag_holder`` is proved by PDR in ABC. No proof is bounded.
      - ``al1_tag_pipe`` with ``al1_tag_array`` and ``al1_plru``
      - 2 sets, 2 ways, 4 tags per set, 4-bit epochs, two-beat lines
      - Two valid ways of one set never hold the same tag. The lookup at C, corrected by the
-       commit record, equals the tag, epoch and valid arrays.
+       commit record, equals the tag, epoch and valid arrays. An invalidate offered at A is
+       admitted in the same cycle.
      - prove, PDR
      - PASS, 29 s (17 s processor time)
 
@@ -181,7 +182,9 @@ machine. The whole target took 63 s.
 Each proof was also run once against a copy of its unit with a single planted fault, and none
 passed. The faults were a list append that always starts a new list head (``al1_ret_path``), a
 store that no longer closes the open MSHR of its line (``al1_mshr``) and a lookup that ignores
-the commit record for a line installed one cycle earlier (``al1_tag_pipe``).
+the commit record for a line installed one cycle earlier (``al1_tag_pipe``). The invalidate
+property of ``tag_holder`` also fails, at step 1, on the arbiter that put fills ahead of
+invalidates.
 
 Return path
 ~~~~~~~~~~~

@@ -204,6 +204,9 @@ module tag_holder_harness
           end
         end
       end
+
+      // an offered invalidate is admitted at once
+      if (store_int_valid_i && store_int_i.src == SRC_INVAL) assert (store_int_ready);
     end
   end
 
