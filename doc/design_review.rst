@@ -4,7 +4,7 @@ Design review
 The microarchitecture was reviewed before design work by reviewers who had only the requirements
 and the plan. They worked concrete cases through it and reported only faults they could show with
 a failing case. A second review of the plan added the findings SR-1 to SR-5, and a review of the
-running block added RR-1 to RR-11. The table keeps each finding, its severity, the fix now in the
+running block added RR-1 to RR-12. The table keeps each finding, its severity, the fix now in the
 design and the test that covers it. A test named here fails without its fix unless the row says
 otherwise.
 
@@ -259,3 +259,17 @@ otherwise.
      - A pace tick sets the request ahead of the visit that clears it, so pace 1 gives a visit
        in every idle cycle.
      - ``release_sweep_pace`` (paces 1, 4, 37 and 255, each visit counted against the pace)
+   * - RR-12
+     - Every write is acknowledged with an error while completed fills wait at stage A. Fills
+       went ahead of invalidates, so an invalidate waited behind every fill that was ready, and its
+       delay after the acknowledgement had no fixed bound. Loads were held meanwhile, because the
+       urgent store-path operations go ahead of the front side, so no load was found that read the
+       failed bytes past the bound of the interface specification.
+     - low
+     - An invalidate goes ahead of fills at A and is admitted four cycles after its acknowledgement
+       beat, or five behind the acknowledgement of a cut-off atomic (assertions
+       ``InvalNextCycle`` and ``InvalNeverWaits``, formal proof ``tag_holder``). The interface
+       bound on loads after a failed write went from 16 cycles to 5.
+     - ``link_ack_storm`` (failed stores to resident lines while the fills of earlier misses
+       arrive, with loads of the line in every cycle, and counts of the loads accepted 5 to 15
+       cycles after the acknowledgement and of the cycles in which an invalidate met a fill at A)

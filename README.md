@@ -249,9 +249,6 @@ stimulus that reaches it has not been found, and `dv/coverage_waivers.txt` is em
   4-bit epochs, 64 wave slots) and `small_e16` (16 KB, 16 ways, 16-bit epochs, 4 MSHRs, 2 wave
   slots) passed all five of their tests. The other six builds have not been run. Each of their
   testbench builds peaks near 4.4 GB.
-- A load accepted within 16 cycles of a failed write's acknowledgement may return the failed
-  bytes. Under a storm of error acknowledgements the invalidates wait behind fills at stage A, so
-  that bound is not guaranteed.
 - The reference model accepts a release with or without the error flag after a failed returning
   atomic of its wave, although the interface specification requires the failure to be reported
   like that of a write.
