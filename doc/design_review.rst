@@ -181,7 +181,7 @@ otherwise.
      - moderate
      - None needed in the design. Tests added.
      - ``atomic_reset``, ``atomic_ack_error``, ``atomic_ret_error``. ``atomic_ret_error`` fails
-       on the small build and is a known issue of the reference model.
+       on both builds and is a known issue of the reference model.
    * - RR-5
      - At 4-bit epochs with the most sets, a sweeper that falls behind would let a line age past
        half the counter range, after which it compares as young and a load hits stale data. No
@@ -272,4 +272,8 @@ otherwise.
        bound on loads after a failed write went from 16 cycles to 5.
      - ``link_ack_storm`` (failed stores to resident lines while the fills of earlier misses
        arrive, with loads of the line in every cycle, and counts of the loads accepted 5 to 15
-       cycles after the acknowledgement and of the cycles in which an invalidate met a fill at A)
+       cycles after the acknowledgement and of the cycles in which an invalidate met a fill at A).
+       On a copy with fills ahead of invalidates, on the large build at seed 1, every load of the
+       test read what the five-cycle bound allows and only the two assertions failed. On a copy in
+       which an invalidate waits behind the front side, the test failed on loads that returned
+       failed bytes.

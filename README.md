@@ -238,11 +238,14 @@ stimulus that reaches it has not been found, and `dv/coverage_waivers.txt` is em
   memory. No other unit was laid out, because the 4,588-cell epoch manager took 39 minutes to
   route. `make gates-reset` passes on the synthesized netlists of `al1_epoch_mgr` and of
   `al1_mshr` at the small build's sizes. `make gates` has not been run.
-- `atomic_ret_error` fails on the small build and is listed in `dv/known_failing.txt`. With seed 1
+- `atomic_ret_error` fails on both builds and is listed in `dv/known_failing.txt`. With seed 1
   a release reports the data error of a returning atomic whose last beat came one cycle before
   the previous release of the wave was offered, which the interface specification allows, but the
   reference model had taken that error as reported by the previous release. The fault is in the
-  reference model's timing of atomic errors and is not fixed.
+  reference model's timing of atomic errors and is not fixed. On the large build the test fails
+  at seed 1 as well, with a release that reports an error the model holds no failure for. The
+  same message comes at seeds 3 and 4 on the design in which fills went ahead of invalidates at
+  stage A, so it is taken to be the same fault, but it has not been traced.
 - `make coverage` is outside CI because the cover point `cov_dr4_wc_data_pending` of design
   review DR-4 is never hit (see Coverage).
 - `make sweep` has not been run to completion. At seed 1 the builds `wide_e4` (64 KB, 2 ways,
