@@ -257,16 +257,16 @@ stimulus that reaches it has not been found, and `dv/coverage_waivers.txt` is em
   memory. No other unit was laid out, because the 4,921-cell epoch manager took 47 minutes from
   synthesis to sign-off. `make gates-reset` also passes on the synthesized netlist of `al1_mshr`
   at the small build's sizes. `make gates` has been run on `al1_epoch_mgr` only.
-- `atomic_ret_error` fails on the small build and is listed in `dv/known_failing.txt`. With seed 1
+- `atomic_ret_error` fails on both builds and is listed in `dv/known_failing.txt`. With seed 1
   a release reports the data error of a returning atomic whose last beat came one cycle before
   the previous release of the wave was offered, which the interface specification allows, but the
   reference model had taken that error as reported by the previous release. The fault is in the
-  reference model's timing of atomic errors and is not fixed.
+  reference model's timing of atomic errors and is not fixed. On the large build the test fails
+  at seed 1 as well, with a release that reports an error the model holds no failure for. The
+  same message comes at seeds 3 and 4 on the design in which fills went ahead of invalidates at
+  stage A, so it is taken to be the same fault, but it has not been traced.
 - `make coverage` is outside CI because the cover point `cov_dr4_wc_data_pending` of design
   review DR-4 is never hit (see Coverage).
-- A load accepted within 16 cycles of a failed write's acknowledgement may return the failed
-  bytes. Under a storm of error acknowledgements the invalidates wait behind fills at stage A, so
-  that bound is not guaranteed.
 - The reference model accepts a release with or without the error flag after a failed returning
   atomic of its wave, although the interface specification requires the failure to be reported
   like that of a write.
