@@ -272,6 +272,29 @@ task automatic test_cover_atomic_paths();
   drain_all();
 endtask
 
+// An outbound atomic of another wave is not held behind the in-place atomic on the same line, so
+// it reaches stage C one cycle later and pushes the entry while the result is still being written.
+task automatic test_cover_dr4_pending();
+  u_l2.set_fixed_latency(12);
+  for (int unsigned round = 0; round < 32; round++) begin
+    line_addr_t x = fresh_line();
+    bit wide = round[0];
+    int unsigned gap = round / 2 % 4;
+    void'(send_load(0, x));
+    wait_quiet();
+    void'(send_acquire(1));
+    wait_quiet();
+    void'(send_atomic(0, x, atomic_mask(wide, 32'h0000_00ff), amo_e'(round % 8), wide, round[3],
+                      SCOPE_WG, atomic_operands(wide)));
+    if (gap > 1) wait_cycles(gap - 1);
+    void'(send_atomic(1 + round / 8 % 2, x, atomic_mask(wide, 32'h00ff_0000), AMO_ADD, wide, 1'b0,
+                      round[4] ? SCOPE_SYS : SCOPE_DEV, atomic_operands(wide)));
+    void'(send_release(0));
+    wait_quiet();
+  end
+  drain_all();
+endtask
+
 `TB_TEST("cover_scopes", test_cover_scopes())
 `TB_TEST("cover_credits", test_cover_credits())
 `TB_TEST("cover_full", test_cover_full())
@@ -280,3 +303,4 @@ endtask
 `TB_TEST("cover_link_beat", test_cover_link_beat())
 `TB_TEST("cover_atomic_errors", test_cover_atomic_errors())
 `TB_TEST("cover_atomic_paths", test_cover_atomic_paths())
+`TB_TEST("cover_dr4_pending", test_cover_dr4_pending())
