@@ -286,7 +286,7 @@ task automatic test_cover_dr4_pending();
     wait_quiet();
     void'(send_atomic(0, x, atomic_mask(wide, 32'h0000_00ff), amo_e'(round % 8), wide, round[3],
                       SCOPE_WG, atomic_operands(wide)));
-    if (gap > 1) wait_cycles(gap - 1);
+    if (gap > 0) wait_cycles(gap);
     void'(send_atomic(1 + round / 8 % 2, x, atomic_mask(wide, 32'h00ff_0000), AMO_ADD, wide, 1'b0,
                       round[4] ? SCOPE_SYS : SCOPE_DEV, atomic_operands(wide)));
     void'(send_release(0));
