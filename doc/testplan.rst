@@ -385,6 +385,10 @@ run on both builds and check every result against the reference model like any o
    * - ``cover_atomic_errors``
      - a returning atomic answered with a data error and a reduction acknowledged with an error,
        with the error status checked after each
+   * - ``cover_dr4_pending``
+     - a workgroup atomic that runs in place on a fresh line, followed zero to three cycles later
+       by a device or system no-return atomic of another wave on the same line, which pushes the
+       write-combining entry while the in-place result is pending
 
 Status
 ------
