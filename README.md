@@ -210,12 +210,24 @@ which only `small/atomic_ret_error` failed.
 | Branches of `rtl/` | 657 | 664 (99.0%) | 90% |
 | Cover points of the test plan | 86 | 87 | every one |
 
-The cover point that is never hit is `cov_dr4_wc_data_pending` of design review DR-4: a
+The cover point that this run never hit is `cov_dr4_wc_data_pending` of design review DR-4: a
 write-combining entry at the head of the write-data queue while an in-place atomic result for it
 is still on its way. In `cover_atomic_paths` on the small build every entry that an in-place
 atomic wrote reached the write-data queue three cycles after its result was written, whatever the
-gap to the operation that pushed it, so the data-pending guard of DR-4 was never needed there. A
-stimulus that reaches it has not been found, and `dv/coverage_waivers.txt` is empty.
+gap to the operation that pushed it, so the data-pending guard of DR-4 was never needed there.
+
+`cover_dr4_pending`, added after that run, hits the point on the small build (16 cycles at seeds 1,
+2 and 3). A device or system no-return atomic is not held at stage A behind an in-place atomic on
+its line, because it neither reads the line nor takes a bank slot. It reaches C one cycle after the
+in-place atomic and pushes the entry, which heads the write-data queue two cycles later, in the last
+of the three cycles in which the result is pending. The same test never hits the point on the large
+build, where the pending bit is already clear in the first cycle in which an entry pushed behind the
+atomic can head the queue. On the small build the first half of the result is written by the cycle
+in which the point is hit, and the second half by the cycle after, so the guard delays the send by
+one cycle without changing the data. A copy of the RTL without the guard for write-combining entries
+passed `cover_dr4_pending`, `atomic_dr4_release` and `cover_atomic_paths` on the small build at seed
+1, so no test shows that the guard is needed. A full `make coverage` has not been run since the test
+was added.
 
 ## Known issues
 
@@ -243,8 +255,9 @@ stimulus that reaches it has not been found, and `dv/coverage_waivers.txt` is em
   the previous release of the wave was offered, which the interface specification allows, but the
   reference model had taken that error as reported by the previous release. The fault is in the
   reference model's timing of atomic errors and is not fixed.
-- `make coverage` is outside CI because the cover point `cov_dr4_wc_data_pending` of design
-  review DR-4 is never hit (see Coverage).
+- `make coverage` is outside CI because its last full run left the cover point
+  `cov_dr4_wc_data_pending` of design review DR-4 unhit. `cover_dr4_pending` now hits it on the
+  small build, but the full run has not been repeated (see Coverage).
 - `make sweep` has not been run to completion. At seed 1 the builds `wide_e4` (64 KB, 2 ways,
   4-bit epochs, 64 wave slots) and `small_e16` (16 KB, 16 ways, 16-bit epochs, 4 MSHRs, 2 wave
   slots) passed all five of their tests. The other six builds have not been run. Each of their
