@@ -229,12 +229,24 @@ which only `small/atomic_ret_error` failed.
 | Branches of `rtl/` | 657 | 664 (99.0%) | 90% |
 | Cover points of the test plan | 86 | 87 | every one |
 
-The cover point that is never hit is `cov_dr4_wc_data_pending` of design review DR-4: a
+The cover point that this run never hit is `cov_dr4_wc_data_pending` of design review DR-4: a
 write-combining entry at the head of the write-data queue while an in-place atomic result for it
 is still on its way. In `cover_atomic_paths` on the small build every entry that an in-place
 atomic wrote reached the write-data queue three cycles after its result was written, whatever the
-gap to the operation that pushed it, so the data-pending guard of DR-4 was never needed there. A
-stimulus that reaches it has not been found, and `dv/coverage_waivers.txt` is empty.
+gap to the operation that pushed it, so the data-pending guard of DR-4 was never needed there.
+
+`cover_dr4_pending`, added after that run, hits the point on the small build (16 cycles at seeds 1,
+2 and 3). A device or system no-return atomic is not held at stage A behind an in-place atomic on
+its line, because it neither reads the line nor takes a bank slot. It reaches C one cycle after the
+in-place atomic and pushes the entry, which heads the write-data queue two cycles later, in the last
+of the three cycles in which the result is pending. The same test never hits the point on the large
+build, where the pending bit is already clear in the first cycle in which an entry pushed behind the
+atomic can head the queue. On the small build the first half of the result is written by the cycle
+in which the point is hit, and the second half by the cycle after, so the guard delays the send by
+one cycle without changing the data. A copy of the RTL without the guard for write-combining entries
+passed `cover_dr4_pending`, `atomic_dr4_release` and `cover_atomic_paths` on the small build at seed
+1, so no test shows that the guard is needed. A full `make coverage` has not been run since the test
+was added.
 
 ## Known issues
 
@@ -265,8 +277,6 @@ stimulus that reaches it has not been found, and `dv/coverage_waivers.txt` is em
   at seed 1 as well, with a release that reports an error the model holds no failure for. The
   same message comes at seeds 3 and 4 on the design in which fills went ahead of invalidates at
   stage A, so it is taken to be the same fault, but it has not been traced.
-- `make coverage` is outside CI because the cover point `cov_dr4_wc_data_pending` of design
-  review DR-4 is never hit (see Coverage).
 - The reference model accepts a release with or without the error flag after a failed returning
   atomic of its wave, although the interface specification requires the failure to be reported
   like that of a write.
