@@ -88,12 +88,10 @@ Python 3 and ccache, and `make model` needs rumur and a C compiler. CI runs `.ci
 installs the Debian packages that are missing and then runs
 
 ```
-make lint test elab formal mutants
+make lint test coverage elab formal mutants
 ```
 
 one target at a time, printing the time each one took. Its last line is the count of `make test`.
-`make coverage` is not in that command, because one cover point of the test plan is never hit (see
-Coverage).
 
 | Target | What it does | Time |
 | --- | --- | --- |
@@ -102,7 +100,7 @@ Coverage).
 | `make elab` | Yosys reads both builds side by side and checks each flattened design for latches, combinational loops and multiply driven nets (undriven nets fail `make lint`) | 615 s |
 | `make formal` | every SymbiYosys proof in `dv/formal` (see the formal proofs reference) | 214 s |
 | `make mutants` | every fault of `dv/mutants.tsv` against its test, and the eqy proofs of the faults no test can catch | about 8 min |
-| `make coverage` | merges the coverage data of the last complete `make test` and checks the line, branch and cover point goals of the test plan (outside CI) | 7 s after `make test` |
+| `make coverage` | merges the coverage data of the last complete `make test` and checks the line, branch and cover point goals of the test plan | 7 s after `make test` |
 | `make sweep` | the top-level epoch and random tests on every entry of `SWEEP_ALL` in `dv/tests_epoch.mk` (eight builds over epoch widths 4, 6, 12 and 16, 2 and 16 ways, 4 and 64 MSHRs, 2 and 64 wave slots), without coverage instrumentation, closed by a table of builds, tests, results and times. `SWEEP_ONLY="<entry> ..."` runs part of the list and `SWEEP_PARALLEL=` sets how many builds run side by side (outside CI) | 2,411 s for the six builds outside `make test`, one at a time |
 | `make model` | the Murphi models of the protocol and of the main pipeline under rumur (outside CI) | about 8 min |
 | `make synth` | ASAP7 synthesis of the large build and slow-corner timing before placement (outside CI) | |
