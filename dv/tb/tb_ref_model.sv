@@ -197,11 +197,15 @@ module tb_ref_model
   longint remote_lane_ops_issued;
   longint remote_lane_ops_applied;
 
-  // returning atomics that L2 answered with a data error, and whether the next release of their
-  // wave may carry the error flag
+  // returning atomics that L2 answered with a data error
   bit atomic_failed[longint];
   int unsigned empty_atomic_failed[line_addr_t];
-  bit atomic_error_for_release[WaveSlots][longint];
+
+  // returning atomic response being assembled on the link
+  localparam int unsigned LinkBeats = LineBytes / al1_cfg_pkg::LinkBytes;
+  bit atomic_rsp_active;
+  link_tag_t atomic_rsp_tag;
+  int unsigned atomic_rsp_next;
 
   // An atomic performed at L2 is never computed in the L1, so no load returns the result of one
   // that failed, not even within the grace after its error.
@@ -215,8 +219,6 @@ module tb_ref_model
   logic [5:0] failed_wave[longint];
   longint write_error_at[WaveSlots][longint];
   longint rel_offered_at[WaveSlots];
-  longint shared_error_until[WaveSlots];
-  longint shared_error_from[WaveSlots];
   seq_q_t failed_on_tag[link_tag_t];
   int unsigned dead_grace;
   longint reset_cycle;
@@ -292,7 +294,6 @@ module tb_ref_model
     for (int w = 0; w < WaveSlots; w++) begin
       last_acq[w] = -1;
       rel_offered_at[w] = 0;
-      shared_error_until[w] = -1;
       acq_done[w] = 0;
       rel_done[w] = 0;
     end
@@ -1168,11 +1169,9 @@ module tb_ref_model
       if (!dead_after.exists(s)) dead_after[s] = 64'h7fff_ffff_ffff_ffff;
       if (have_msg && msg.kind == LINK_ATOMIC) begin
         atomic_failed[s] = 1;
-        atomic_error_for_release[died[s]][s] = 1;
         never_loaded[s] = 1;
-      end else begin
-        failed_wave[s] = died[s];
       end
+      failed_wave[s] = died[s];
       if (has_tag) failed_on_tag[tag].push_back(s);
     end
     if (died.num() != 0 && !has_tag) begin
@@ -1207,14 +1206,13 @@ module tb_ref_model
       last_acq[w] = -1;
       unperformed[w].delete();
       write_error_at[w].delete();
-      shared_error_until[w] = -1;
     end
     stores.delete();
     failed_on_tag.delete();
     failed_wave.delete();
     write_order.delete();
     empty_atomic_failed.delete();
-    for (int w = 0; w < WaveSlots; w++) atomic_error_for_release[w].delete();
+    atomic_rsp_active = 0;
     sys_rel_tag.delete();
     read_tag_line.delete();
     reset_cycle = cycle + 1;
@@ -1608,9 +1606,6 @@ module tb_ref_model
       longint offered = rel_offered_at[c.wave];
       longint due[$];
       longint may[$];
-      bit error_optional = atomic_error_for_release[c.wave].num() != 0;
-      bit error_shared = shared_error_until[c.wave] >= rl.t_acc &&
-          rl.seq > shared_error_from[c.wave];
       foreach (write_error_at[c.wave][s]) begin
         longint age = offered - write_error_at[c.wave][s];
         if (age >= WriteErrorLatest || s < rl.seq) due.push_back(s);
@@ -1624,8 +1619,7 @@ module tb_ref_model
              offered - write_error_at[c.wave][due[0]],
              due[0]
              ));
-      end else if (due.size() == 0 && may.size() == 0 && !error_shared && !error_optional &&
-                   c.error && !allow_rel_error) begin
+      end else if (due.size() == 0 && may.size() == 0 && c.error && !allow_rel_error) begin
         fail($sformatf(
              "release seq %0d wave %0d completed with error, and no failed write of the wave is unreported",
              rl.seq,
@@ -1636,19 +1630,29 @@ module tb_ref_model
         foreach (due[i]) write_error_at[c.wave].delete(due[i]);
         foreach (may[i]) write_error_at[c.wave].delete(may[i]);
       end
-      // the interface leaves open whether a release reports an atomic's data error
-      if (c.error && error_optional && due.size() == 0 && may.size() == 0) begin
-        foreach (atomic_error_for_release[c.wave][s]) begin
-          shared_error_from[c.wave] = s;
-          break;
-        end
-        shared_error_until[c.wave] = cycle;
-        atomic_error_for_release[c.wave].delete();
-      end else if (!c.error) begin
-        longint reported[$];
-        foreach (atomic_error_for_release[c.wave][s]) if (s < rl.seq) reported.push_back(s);
-        foreach (reported[i]) atomic_error_for_release[c.wave].delete(reported[i]);
-      end
+    end
+  endfunction
+
+  // A failed returning atomic counts as acknowledged at the last beat of its response, or at the
+  // beat that cut the response off.
+  function automatic void atomic_rsp_beat();
+    bit continuing = link_rsp_i.kind == LINK_RSP_DATA && link_rsp_i.tag == atomic_rsp_tag &&
+        int'(link_rsp_i.beat) == atomic_rsp_next;
+    if (atomic_rsp_active && !continuing) begin
+      failed_write_acked(atomic_rsp_tag);
+      atomic_rsp_active = 0;
+    end
+    if (link_rsp_i.kind != LINK_RSP_DATA || !link_rsp_i.tag[LinkTagW-1]) return;
+    if (link_rsp_i.beat == 0) begin
+      atomic_rsp_active = 1;
+      atomic_rsp_tag = link_rsp_i.tag;
+      atomic_rsp_next = 1;
+    end else if (atomic_rsp_active) begin
+      atomic_rsp_next++;
+    end
+    if (atomic_rsp_active && atomic_rsp_next == LinkBeats) begin
+      failed_write_acked(atomic_rsp_tag);
+      atomic_rsp_active = 0;
     end
   endfunction
 
@@ -1712,9 +1716,8 @@ module tb_ref_model
       fail("more response credits returned than beats received");
     if (link_rsp_valid_i) begin
       if (link_rsp_i.kind == LINK_RSP_ACK) write_acked(link_rsp_i.tag, link_rsp_i.error);
-      if (link_rsp_i.error && (link_rsp_i.kind == LINK_RSP_ACK || link_rsp_i.tag[LinkTagW-1])) begin
-        failed_write_acked(link_rsp_i.tag);
-      end
+      if (link_rsp_i.error && link_rsp_i.kind == LINK_RSP_ACK) failed_write_acked(link_rsp_i.tag);
+      atomic_rsp_beat();
       if (link_rsp_i.kind == LINK_RSP_DATA && link_rsp_i.error &&
           read_tag_line.exists(link_rsp_i.tag)) begin
         error_fill_at[read_tag_line[link_rsp_i.tag]] = cycle;
