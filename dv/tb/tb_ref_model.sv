@@ -201,11 +201,16 @@ module tb_ref_model
   bit atomic_failed[longint];
   int unsigned empty_atomic_failed[line_addr_t];
 
-  // returning atomic response being assembled on the link
+  // data response being assembled at the L1, outstanding data tags, and the beats that spent
+  // one of the L2's response credits
   localparam int unsigned LinkBeats = LineBytes / al1_cfg_pkg::LinkBytes;
-  bit atomic_rsp_active;
-  link_tag_t atomic_rsp_tag;
-  int unsigned atomic_rsp_next;
+  localparam int unsigned RspCredits = al1_cfg_pkg::RspLines * LinkBeats;
+  bit assembly_active;
+  link_tag_t assembly_tag;
+  int unsigned assembly_next;
+  bit assembly_error;
+  bit data_tag_open[link_tag_t];
+  longint rsp_beats_credited;
 
   // An atomic performed at L2 is never computed in the L1, so no load returns the result of one
   // that failed, not even within the grace after its error.
@@ -267,6 +272,8 @@ module tb_ref_model
     rsp_data_beats = 0;
     rsp_beats = 0;
     rsp_credits_returned = 0;
+    rsp_beats_credited = 0;
+    assembly_active = 0;
     last_progress = 0;
     allow_load_error = 0;
     allow_rel_error = 0;
@@ -1212,7 +1219,8 @@ module tb_ref_model
     failed_wave.delete();
     write_order.delete();
     empty_atomic_failed.delete();
-    atomic_rsp_active = 0;
+    assembly_active = 0;
+    data_tag_open.delete();
     sys_rel_tag.delete();
     read_tag_line.delete();
     reset_cycle = cycle + 1;
@@ -1226,6 +1234,7 @@ module tb_ref_model
     sys_rel_done = 0;
     rsp_beats = 0;
     rsp_credits_returned = 0;
+    rsp_beats_credited = 0;
     loads_legal = 0;
     acq_completed = 0;
     rel_completed = 0;
@@ -1633,27 +1642,47 @@ module tb_ref_model
     end
   endfunction
 
-  // A failed returning atomic counts as acknowledged at the last beat of its response, or at the
-  // beat that cut the response off.
-  function automatic void atomic_rsp_beat();
-    bit continuing = link_rsp_i.kind == LINK_RSP_DATA && link_rsp_i.tag == atomic_rsp_tag &&
-        int'(link_rsp_i.beat) == atomic_rsp_next;
-    if (atomic_rsp_active && !continuing) begin
-      failed_write_acked(atomic_rsp_tag);
-      atomic_rsp_active = 0;
+  // A returning atomic whose response completes with the error flag counts as a write
+  // acknowledged with an error at its last beat, or at the beat that cut it off.
+  function automatic void assembly_done(bit cut);
+    assembly_active = 0;
+    data_tag_open.delete(assembly_tag);
+    if (!assembly_tag[LinkTagW-1] || !(cut || assembly_error)) return;
+    if (failed_on_tag.exists(assembly_tag)) begin
+      failed_write_acked(assembly_tag);
+    end else begin
+      fail($sformatf(
+           "returning atomic tag %h completed with the error flag, but no request of it failed at L2 (an empty mask, or a cut-off or beat beyond the credits after L2 performed it), so the model cannot check the release that reports it",
+           assembly_tag
+           ));
     end
-    if (link_rsp_i.kind != LINK_RSP_DATA || !link_rsp_i.tag[LinkTagW-1]) return;
-    if (link_rsp_i.beat == 0) begin
-      atomic_rsp_active = 1;
-      atomic_rsp_tag = link_rsp_i.tag;
-      atomic_rsp_next = 1;
-    end else if (atomic_rsp_active) begin
-      atomic_rsp_next++;
+  endfunction
+
+  // The credit of a beat is taken from the returns seen before its cycle, because the L2 cannot
+  // spend a credit in the cycle it is returned.
+  function automatic void assembly_beat();
+    bit credited = longint'(RspCredits) + rsp_credits_returned > rsp_beats_credited;
+    bit data = link_rsp_i.kind == LINK_RSP_DATA;
+    bit continuing = assembly_active && data && link_rsp_i.tag == assembly_tag &&
+        int'(link_rsp_i.beat) == assembly_next;
+    if (credited) rsp_beats_credited++;
+
+    // cut-off
+    if (assembly_active && !continuing) begin
+      if (!credited) return;
+      assembly_done(1);
     end
-    if (atomic_rsp_active && atomic_rsp_next == LinkBeats) begin
-      failed_write_acked(atomic_rsp_tag);
-      atomic_rsp_active = 0;
+
+    if (continuing) begin
+      assembly_next++;
+      assembly_error |= link_rsp_i.error || !credited;
+    end else if (data && link_rsp_i.beat == 0 && data_tag_open.exists(link_rsp_i.tag)) begin
+      assembly_active = 1;
+      assembly_tag = link_rsp_i.tag;
+      assembly_next = 1;
+      assembly_error = link_rsp_i.error || !credited;
     end
+    if (assembly_active && assembly_next == LinkBeats) assembly_done(0);
   endfunction
 
   // a message acknowledged with an error was never performed
@@ -1710,6 +1739,10 @@ module tb_ref_model
         default: ;
       endcase
     end
+    if (link_rsp_valid_i) assembly_beat();
+    if (link_req_valid_i && (link_req_i.kind == LINK_READ || link_req_i.kind == LINK_ATOMIC)) begin
+      data_tag_open[link_req_i.tag] = 1;
+    end
     if (link_rsp_credit_i) rsp_credits_returned++;
     if (link_rsp_valid_i) rsp_beats++;
     if (rsp_credits_returned > rsp_beats)
@@ -1717,7 +1750,6 @@ module tb_ref_model
     if (link_rsp_valid_i) begin
       if (link_rsp_i.kind == LINK_RSP_ACK) write_acked(link_rsp_i.tag, link_rsp_i.error);
       if (link_rsp_i.error && link_rsp_i.kind == LINK_RSP_ACK) failed_write_acked(link_rsp_i.tag);
-      atomic_rsp_beat();
       if (link_rsp_i.kind == LINK_RSP_DATA && link_rsp_i.error &&
           read_tag_line.exists(link_rsp_i.tag)) begin
         error_fill_at[read_tag_line[link_rsp_i.tag]] = cycle;
