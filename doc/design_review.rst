@@ -180,8 +180,9 @@ otherwise.
        being sent and returning atomics outstanding. None of these cases was tested.
      - moderate
      - None needed in the design. Tests added.
-     - ``atomic_reset``, ``atomic_ack_error``, ``atomic_ret_error``. ``atomic_ret_error`` fails
-       on the small build and is a known issue of the reference model.
+     - ``atomic_reset``, ``atomic_ack_error``, ``atomic_ret_error``. ``atomic_ret_error`` passes
+       on both builds at seeds 1, 2 and 3 since the reference model times the data error of a
+       returning atomic from the last beat of its response.
    * - RR-5
      - At 4-bit epochs with the most sets, a sweeper that falls behind would let a line age past
        half the counter range, after which it compares as young and a load hits stale data. No

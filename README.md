@@ -238,11 +238,6 @@ stimulus that reaches it has not been found, and `dv/coverage_waivers.txt` is em
   memory. No other unit was laid out, because the 4,588-cell epoch manager took 39 minutes to
   route. `make gates-reset` passes on the synthesized netlists of `al1_epoch_mgr` and of
   `al1_mshr` at the small build's sizes. `make gates` has not been run.
-- `atomic_ret_error` fails on the small build and is listed in `dv/known_failing.txt`. With seed 1
-  a release reports the data error of a returning atomic whose last beat came one cycle before
-  the previous release of the wave was offered, which the interface specification allows, but the
-  reference model had taken that error as reported by the previous release. The fault is in the
-  reference model's timing of atomic errors and is not fixed.
 - `make coverage` is outside CI because the cover point `cov_dr4_wc_data_pending` of design
   review DR-4 is never hit (see Coverage).
 - `make sweep` has not been run to completion. At seed 1 the builds `wide_e4` (64 KB, 2 ways,
@@ -252,9 +247,14 @@ stimulus that reaches it has not been found, and `dv/coverage_waivers.txt` is em
 - A load accepted within 16 cycles of a failed write's acknowledgement may return the failed
   bytes. Under a storm of error acknowledgements the invalidates wait behind fills at stage A, so
   that bound is not guaranteed.
-- The reference model accepts a release with or without the error flag after a failed returning
-  atomic of its wave, although the interface specification requires the failure to be reported
-  like that of a write.
+- The reference model expects the data error of a returning atomic to be reported like a failed
+  write, timed from the last beat of its response or from the credited beat that cut it off. It
+  cannot tell which wave is owed the error of an atomic response that completes with the error
+  flag when the L2 model failed none of its operations (an empty mask, or a cut-off or a beat
+  beyond the credits after the L2 applied it), and it fails the test there. No test makes such a
+  response, because the L2 model cuts off only read responses, the over-credit test sends no
+  atomics and no test sends an atomic with an empty mask. With this timing `atomic_ret_error`
+  passed on both builds at seeds 1, 2 and 3.
 - The proof `link_pool` models an L2 that keeps the link protocol, so cut-off responses and beats
   beyond the credits are checked only by `tb_al1_rsp_buf` and the top-level link tests.
 - Not tested at the top level: a pipeline error and a link error recorded in the same cycle, the
