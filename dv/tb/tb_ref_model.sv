@@ -41,9 +41,10 @@ module tb_ref_model
   localparam int unsigned WaveSlots = 1 << WaveW;
 
   // A release completion first offered this many cycles after an error acknowledgement beat
-  // may report it, and the first one offered WriteErrorLatest or more cycles after must.
-  localparam int unsigned WriteErrorEarliest = 5;
-  localparam int unsigned WriteErrorLatest = 6;
+  // may report it, and the first one offered WriteErrorLatest or more cycles after must. Both are
+  // signed, because a completion offered before the acknowledgement has a negative age.
+  localparam int WriteErrorEarliest = 5;
+  localparam int WriteErrorLatest = 6;
 
   // VER_ATOMIC is a device or system atomic (performed by L2), VER_ATOMIC_WG a workgroup one;
   // VER_DEAD is a store that L2 acknowledged with an error and never performed
