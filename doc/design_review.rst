@@ -181,7 +181,7 @@ otherwise.
      - moderate
      - None needed in the design. Tests added.
      - ``atomic_reset``, ``atomic_ack_error``, ``atomic_ret_error``. ``atomic_ret_error`` passes
-       on both builds at seeds 1, 2 and 3 since the reference model times the data error of a
+       on both builds at seeds 1 to 8 since the reference model times the data error of a
        returning atomic from the last beat of its response.
    * - RR-5
      - At 4-bit epochs with the most sets, a sweeper that falls behind would let a line age past

@@ -254,7 +254,7 @@ stimulus that reaches it has not been found, and `dv/coverage_waivers.txt` is em
   beyond the credits after the L2 applied it), and it fails the test there. No test makes such a
   response, because the L2 model cuts off only read responses, the over-credit test sends no
   atomics and no test sends an atomic with an empty mask. With this timing `atomic_ret_error`
-  passed on both builds at seeds 1, 2 and 3.
+  passed on both builds at seeds 1 to 8.
 - The proof `link_pool` models an L2 that keeps the link protocol, so cut-off responses and beats
   beyond the credits are checked only by `tb_al1_rsp_buf` and the top-level link tests.
 - Not tested at the top level: a pipeline error and a link error recorded in the same cycle, the
