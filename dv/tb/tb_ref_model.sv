@@ -41,9 +41,10 @@ module tb_ref_model
   localparam int unsigned WaveSlots = 1 << WaveW;
 
   // A release completion first offered this many cycles after an error acknowledgement beat
-  // may report it, and the first one offered WriteErrorLatest or more cycles after must.
-  localparam int unsigned WriteErrorEarliest = 5;
-  localparam int unsigned WriteErrorLatest = 6;
+  // may report it, and the first one offered WriteErrorLatest or more cycles after must. Both are
+  // signed, because a completion offered before the acknowledgement has a negative age.
+  localparam int WriteErrorEarliest = 5;
+  localparam int WriteErrorLatest = 6;
 
   // VER_ATOMIC is a device or system atomic (performed by L2), VER_ATOMIC_WG a workgroup one;
   // VER_DEAD is a store that L2 acknowledged with an error and never performed
@@ -197,11 +198,20 @@ module tb_ref_model
   longint remote_lane_ops_issued;
   longint remote_lane_ops_applied;
 
-  // returning atomics that L2 answered with a data error, and whether the next release of their
-  // wave may carry the error flag
+  // returning atomics that L2 answered with a data error
   bit atomic_failed[longint];
   int unsigned empty_atomic_failed[line_addr_t];
-  bit atomic_error_for_release[WaveSlots][longint];
+
+  // data response being assembled at the L1, outstanding data tags, and the beats that spent
+  // one of the L2's response credits
+  localparam int unsigned LinkBeats = LineBytes / al1_cfg_pkg::LinkBytes;
+  localparam int unsigned RspCredits = al1_cfg_pkg::RspLines * LinkBeats;
+  bit assembly_active;
+  link_tag_t assembly_tag;
+  int unsigned assembly_next;
+  bit assembly_error;
+  bit data_tag_open[link_tag_t];
+  longint rsp_beats_credited;
 
   // An atomic performed at L2 is never computed in the L1, so no load returns the result of one
   // that failed, not even within the grace after its error.
@@ -215,8 +225,6 @@ module tb_ref_model
   logic [5:0] failed_wave[longint];
   longint write_error_at[WaveSlots][longint];
   longint rel_offered_at[WaveSlots];
-  longint shared_error_until[WaveSlots];
-  longint shared_error_from[WaveSlots];
   seq_q_t failed_on_tag[link_tag_t];
   int unsigned dead_grace;
 
@@ -270,6 +278,8 @@ module tb_ref_model
     rsp_data_beats = 0;
     rsp_beats = 0;
     rsp_credits_returned = 0;
+    rsp_beats_credited = 0;
+    assembly_active = 0;
     last_progress = 0;
     allow_load_error = 0;
     allow_rel_error = 0;
@@ -298,7 +308,6 @@ module tb_ref_model
     for (int w = 0; w < WaveSlots; w++) begin
       last_acq[w] = -1;
       rel_offered_at[w] = 0;
-      shared_error_until[w] = -1;
       acq_done[w] = 0;
       rel_done[w] = 0;
     end
@@ -1174,11 +1183,9 @@ module tb_ref_model
       if (!dead_after.exists(s)) dead_after[s] = 64'h7fff_ffff_ffff_ffff;
       if (have_msg && msg.kind == LINK_ATOMIC) begin
         atomic_failed[s] = 1;
-        atomic_error_for_release[died[s]][s] = 1;
         never_loaded[s] = 1;
-      end else begin
-        failed_wave[s] = died[s];
       end
+      failed_wave[s] = died[s];
       if (has_tag) failed_on_tag[tag].push_back(s);
     end
     if (died.num() != 0 && !has_tag) begin
@@ -1214,14 +1221,14 @@ module tb_ref_model
       last_acq[w] = -1;
       unperformed[w].delete();
       write_error_at[w].delete();
-      shared_error_until[w] = -1;
     end
     stores.delete();
     failed_on_tag.delete();
     failed_wave.delete();
     write_order.delete();
     empty_atomic_failed.delete();
-    for (int w = 0; w < WaveSlots; w++) atomic_error_for_release[w].delete();
+    assembly_active = 0;
+    data_tag_open.delete();
     sys_rel_tag.delete();
     read_tag_line.delete();
     reset_cycle = cycle + 1;
@@ -1235,6 +1242,7 @@ module tb_ref_model
     sys_rel_done = 0;
     rsp_beats = 0;
     rsp_credits_returned = 0;
+    rsp_beats_credited = 0;
     loads_legal = 0;
     acq_completed = 0;
     rel_completed = 0;
@@ -1621,9 +1629,6 @@ module tb_ref_model
       longint offered = rel_offered_at[c.wave];
       longint due[$];
       longint may[$];
-      bit error_optional = atomic_error_for_release[c.wave].num() != 0;
-      bit error_shared = shared_error_until[c.wave] >= rl.t_acc &&
-          rl.seq > shared_error_from[c.wave];
       foreach (write_error_at[c.wave][s]) begin
         longint age = offered - write_error_at[c.wave][s];
         if (age >= WriteErrorLatest || s < rl.seq) due.push_back(s);
@@ -1637,8 +1642,7 @@ module tb_ref_model
              offered - write_error_at[c.wave][due[0]],
              due[0]
              ));
-      end else if (due.size() == 0 && may.size() == 0 && !error_shared && !error_optional &&
-                   c.error && !allow_rel_error) begin
+      end else if (due.size() == 0 && may.size() == 0 && c.error && !allow_rel_error) begin
         fail($sformatf(
              "release seq %0d wave %0d completed with error, and no failed write of the wave is unreported",
              rl.seq,
@@ -1649,20 +1653,50 @@ module tb_ref_model
         foreach (due[i]) write_error_at[c.wave].delete(due[i]);
         foreach (may[i]) write_error_at[c.wave].delete(may[i]);
       end
-      // the interface leaves open whether a release reports an atomic's data error
-      if (c.error && error_optional && due.size() == 0 && may.size() == 0) begin
-        foreach (atomic_error_for_release[c.wave][s]) begin
-          shared_error_from[c.wave] = s;
-          break;
-        end
-        shared_error_until[c.wave] = cycle;
-        atomic_error_for_release[c.wave].delete();
-      end else if (!c.error) begin
-        longint reported[$];
-        foreach (atomic_error_for_release[c.wave][s]) if (s < rl.seq) reported.push_back(s);
-        foreach (reported[i]) atomic_error_for_release[c.wave].delete(reported[i]);
-      end
     end
+  endfunction
+
+  // A returning atomic whose response completes with the error flag counts as a write
+  // acknowledged with an error at its last beat, or at the beat that cut it off.
+  function automatic void assembly_done(bit cut);
+    assembly_active = 0;
+    data_tag_open.delete(assembly_tag);
+    if (!assembly_tag[LinkTagW-1] || !(cut || assembly_error)) return;
+    if (failed_on_tag.exists(assembly_tag)) begin
+      failed_write_acked(assembly_tag);
+    end else begin
+      fail($sformatf(
+           "returning atomic tag %h completed with the error flag, but no request of it failed at L2 (an empty mask, or a cut-off or beat beyond the credits after L2 performed it), so the model cannot check the release that reports it",
+           assembly_tag
+           ));
+    end
+  endfunction
+
+  // The credit of a beat is taken from the returns seen before its cycle, because the L2 cannot
+  // spend a credit in the cycle it is returned.
+  function automatic void assembly_beat();
+    bit credited = longint'(RspCredits) + rsp_credits_returned > rsp_beats_credited;
+    bit data = link_rsp_i.kind == LINK_RSP_DATA;
+    bit continuing = assembly_active && data && link_rsp_i.tag == assembly_tag &&
+        int'(link_rsp_i.beat) == assembly_next;
+    if (credited) rsp_beats_credited++;
+
+    // cut-off
+    if (assembly_active && !continuing) begin
+      if (!credited) return;
+      assembly_done(1);
+    end
+
+    if (continuing) begin
+      assembly_next++;
+      assembly_error |= link_rsp_i.error || !credited;
+    end else if (data && link_rsp_i.beat == 0 && data_tag_open.exists(link_rsp_i.tag)) begin
+      assembly_active = 1;
+      assembly_tag = link_rsp_i.tag;
+      assembly_next = 1;
+      assembly_error = link_rsp_i.error || !credited;
+    end
+    if (assembly_active && assembly_next == LinkBeats) assembly_done(0);
   endfunction
 
   // a message acknowledged with an error was never performed
@@ -1719,15 +1753,17 @@ module tb_ref_model
         default: ;
       endcase
     end
+    if (link_rsp_valid_i) assembly_beat();
+    if (link_req_valid_i && (link_req_i.kind == LINK_READ || link_req_i.kind == LINK_ATOMIC)) begin
+      data_tag_open[link_req_i.tag] = 1;
+    end
     if (link_rsp_credit_i) rsp_credits_returned++;
     if (link_rsp_valid_i) rsp_beats++;
     if (rsp_credits_returned > rsp_beats)
       fail("more response credits returned than beats received");
     if (link_rsp_valid_i) begin
       if (link_rsp_i.kind == LINK_RSP_ACK) write_acked(link_rsp_i.tag, link_rsp_i.error);
-      if (link_rsp_i.error && (link_rsp_i.kind == LINK_RSP_ACK || link_rsp_i.tag[LinkTagW-1])) begin
-        failed_write_acked(link_rsp_i.tag);
-      end
+      if (link_rsp_i.error && link_rsp_i.kind == LINK_RSP_ACK) failed_write_acked(link_rsp_i.tag);
       if (link_rsp_i.kind == LINK_RSP_DATA && link_rsp_i.error &&
           read_tag_line.exists(link_rsp_i.tag)) begin
         error_fill_at[read_tag_line[link_rsp_i.tag]] = cycle;

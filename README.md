@@ -267,17 +267,13 @@ was added.
   memory. No other unit was laid out, because the 4,921-cell epoch manager took 47 minutes from
   synthesis to sign-off. `make gates-reset` also passes on the synthesized netlist of `al1_mshr`
   at the small build's sizes. `make gates` has been run on `al1_epoch_mgr` only.
-- `atomic_ret_error` fails on both builds and is listed in `dv/known_failing.txt`. With seed 1
-  a release reports the data error of a returning atomic whose last beat came one cycle before
-  the previous release of the wave was offered, which the interface specification allows, but the
-  reference model had taken that error as reported by the previous release. The fault is in the
-  reference model's timing of atomic errors and is not fixed. On the large build the test fails
-  at seed 1 as well, with a release that reports an error the model holds no failure for. The
-  same message comes at seeds 3 and 4 on the design in which fills went ahead of invalidates at
-  stage A, so it is taken to be the same fault, but it has not been traced.
-- The reference model accepts a release with or without the error flag after a failed returning
-  atomic of its wave, although the interface specification requires the failure to be reported
-  like that of a write.
+- The reference model expects the data error of a returning atomic to be reported like a failed
+  write, timed from the last beat of its response or from the credited beat that cut it off. It
+  cannot tell which wave is owed the error of an atomic response that completes with the error
+  flag when the L2 model failed none of its operations (an empty mask, or a cut-off or a beat
+  beyond the credits after the L2 applied it), and it fails the test there. No test makes such a
+  response, because the L2 model cuts off only read responses, the over-credit test sends no
+  atomics and no test sends an atomic with an empty mask.
 - The proof `link_pool` models an L2 that keeps the link protocol, so cut-off responses and beats
   beyond the credits are checked only by `tb_al1_rsp_buf` and the top-level link tests.
 - The wrap of the event counters is not tested. It takes at least 2^32 cycles, or 2^27 for
