@@ -20,3 +20,5 @@ dv/unit/tb_al1_atomic_case.sv
 dv/unit/tb_al1_atomic.sv
 dv/unit/tb_al1_rsp_buf_case.sv
 dv/unit/tb_al1_rsp_buf.sv
+rtl/al1_regs.sv
+dv/unit/tb_al1_regs.sv
