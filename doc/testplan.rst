@@ -5,9 +5,9 @@ The block is verified by self-checking simulation in Verilator. The top-level te
 front side from a coalescer model, answers the link from an L2 model with golden memory, random
 latency, out-of-order responses and credit backpressure, and checks every response and completion
 against the transaction-level reference model. Unit testbenches cover the RAM wrappers, the FIFO,
-the response buffer and the atomic unit on their own. Every test runs on the large and the small
-build, and the sweep builds of ``make test`` repeat the epoch and random tests at other epoch
-widths, way counts, MSHR counts and wave counts.
+the response buffer, the atomic unit and the register block on their own. Every top-level test
+runs on the large and the small build, and the sweep builds of ``make test`` repeat the epoch and
+random tests at other epoch widths, way counts, MSHR counts and wave counts.
 
 Coverage is measured on every test of ``make test``. The coverage goals are:
 
@@ -425,6 +425,63 @@ on both builds. In ``corner_credit_same_cycle`` a credit came back as the L1 spe
 times for requests and 37 times for write data on the small build, and 41 and 35 times on the
 large build. An acknowledgement took the L2's last response credit in a cycle with a credit
 returned 157 times on the small build and 193 times on the large build.
+
+Event counter wrap
+------------------
+
+A wrap of the event counters takes at least 2^32 cycles at the top level, or 2^27 for
+``CNT_LANES``, so it is tested in the unit testbench ``tb_al1_regs`` alone. The counters cannot be
+written through APB, so the testbench deposits each preset into the counter flops of ``al1_regs``
+by hierarchical reference. It keeps its own count of every counter, modulo 2^32 as the register
+reference states, and checks every APB read against it. A read must return the count without the
+events of its own access phase, and a write to a counter must be ignored without an error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Run
+     - Traffic and checks
+   * - one counter
+     - Each counter in turn is preset 1, 3 and 17 counts below the wrap (1, 63 and 1,000 for
+       ``CNT_LANES``) and 3 below bit 31, then every counter is driven with random events and 0,
+       1, 32, 63 or a random number of lane operations a cycle. Most reads and every write of zero,
+       all ones or random data go to the preset counter, until it is 16 counts past the wrap or
+       bit 31 (252 for ``CNT_LANES``) and four accesses more have been made.
+   * - every counter
+     - Every event and 63 lane operations are reported in every cycle, and each preset places the
+       wrap of a counter in the access phase of its first read. The counters are read in turn
+       four times.
+   * - reset
+     - Every counter is preset two counts below the wrap and counts one cycle of every event,
+       then reset is asserted for two cycles with events still reported. ``apb_pready_o`` must be
+       low in reset, and the counters must read the events counted since reset.
+
+The test fails when a counter wrapped fewer than four times, or was never read in the cycle of a
+wrap, after a wrap or in a cycle of one of its increments. The port carries up to 63 lane
+operations a cycle, more than the 32 that the atomic unit can merge, and the testbench drives the
+full range. The test passed at seeds 1 to 11.
+
+Each of these faults, planted in a copy of ``al1_regs``, made the test fail at seed 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Fault
+     - Errors
+   * - every counter saturates at 0xFFFFFFFF
+     - 401
+   * - the carry out of bit 15 is taken only from an increment of one
+     - 28, all in ``CNT_LANES``
+   * - every counter wraps at 2^31
+     - 298
+   * - a read returns the count with the events of its own cycle
+     - 448
+   * - a write to a counter loads the written data
+     - 464
+   * - ``CNT_LANES`` adds only bits 4:0 of the lane count
+     - 56
 
 Status
 ------

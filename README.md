@@ -276,10 +276,12 @@ was added.
   atomics and no test sends an atomic with an empty mask.
 - The proof `link_pool` models an L2 that keeps the link protocol, so cut-off responses and beats
   beyond the credits are checked only by `tb_al1_rsp_buf` and the top-level link tests.
-- The wrap of the event counters is not tested. It takes at least 2^32 cycles, or 2^27 for
-  `CNT_LANES` at 32 lane operations a cycle, the counters cannot be written, and the top-level
-  testbench simulates about 700 to 1,300 cycles a second. The sweeper figure of `sweep_slots` is
-  read from the block's own `CNT_SWEEP` counter.
+- The wrap of the event counters is tested at unit level only, by `tb_al1_regs`, which deposits
+  counts just below the wrap into the counter flops of `al1_regs`. At the top level it is not
+  tested, because it takes at least 2^32 cycles, or 2^27 for `CNT_LANES` at 32 lane operations a
+  cycle, the counters cannot be written, and the top-level testbench simulates about 700 to 1,300
+  cycles a second. The sweeper figure of `sweep_slots` is read from the block's own `CNT_SWEEP`
+  counter.
 - The reference model cannot order a remote operation against a pending workgroup atomic, so the
   tests keep remote units off the lines that workgroup atomics use.
 - The release completion bound of the formal proof `epoch_release` (9 cycles after the last
