@@ -171,11 +171,15 @@ time.
 | Unit | Parameters | Cells | Cell area | Nets routed | Router DRC | WC setup / hold | BC setup / hold | Measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `al1_epoch_mgr` | large build | 4,921 | 601.7 um2 | all | 0 | +615.8 / +5.4 ps | +1,011.6 / +17.4 ps | `make pnr PNR_UNIT=al1_epoch_mgr` |
+| `al1_mshr` | small build (`Mshrs 16 Waves 8 EpochW 6`) | 7,785 | 1,034.9 um2 | all | 0 | +464.5 / +13.1 ps | +936.9 / +18.1 ps | `make pnr PNR_UNIT=al1_mshr PNR_PARAMS="Mshrs 16 Waves 8 EpochW 6"` |
 
-Cells and area leave out fill and tap cells. The run took 47 minutes. On the synthesized netlist
-of that run, `make gates-reset PNR_UNIT=al1_epoch_mgr` left reset with all 9 checked outputs
-known, and `make gates PNR_UNIT=al1_epoch_mgr` passed the top-level test `smoke` of the large
-build with the netlist in place of the unit.
+Cells and area leave out fill and tap cells. The runs took 47 and 54 minutes. The MSHR file is
+laid out at the small build's sizes because at the large build's it is 27,681 cells, which would
+take several hours to route here. On the synthesized netlist of each run, `make gates-reset` left
+reset with every checked output known (9 of the epoch manager, 7 of the MSHR file besides the
+payload outputs that the Makefile lists). `make gates PNR_UNIT=al1_epoch_mgr` passed the
+top-level test `smoke` of the large build with the netlist in place of the unit. `make gates`
+takes only a unit laid out at the large build's sizes, so it was not run on the MSHR file.
 
 ### Mutants
 
@@ -251,22 +255,27 @@ was added.
 - Timing at 450 MHz is not signed off. The best figure of `make synth` for the whole large build
   is a worst slack of -529.5 ps at 2,222 ps (about 379,000 cells), measured before the return
   path's output choice was pipelined and before the atomic unit was added, with every failing
-  endpoint in that output choice. On the current design `make synth` has not completed: its one
-  run was stopped by the kernel for memory after 81 minutes on a machine shared with other
-  builds. The synthesis step of `make pnr` at the large build's parameters met 2,222 ps at the
+  endpoint in that output choice. On the current design `make synth` has not completed in two
+  attempts. The first was stopped by the kernel for memory after 81 minutes. In the second, Yosys
+  took 30 minutes to read the design and was still in its first optimization of the flattened
+  design 63 minutes later, at 5.1 GB, when it was stopped to keep the machine from running out of
+  memory. The synthesis step of `make pnr` at the large build's parameters met 2,222 ps at the
   slow corner before placement, with 444 ps input and output budgets, for `al1_epoch_mgr` (4,523
-  cells, +884.9 ps), `al1_tag_pipe` (16,887 cells and 8 macros, +325.3 ps), `al1_mshr` (27,681
+  cells, +884.9 ps), `al1_tag_pipe` (16,702 cells and 8 macros, +468.0 ps), `al1_mshr` (27,681
   cells, +564.2 ps) and `al1_link` (40,635 cells, +943.2 ps). These figures cover paths inside
   each unit only. `al1_atomic` (224,681 cells, `make pnr PNR_UNIT=al1_atomic PNR_MAX_CELLS=0`,
   which stops after this step because the unit is past the cell limit of a layout run) met it
   with +168.4 ps, on the path from the operation at C to its registered event outputs, and the
   combining accumulate path of design review DR-13 had +544.9 ps.
-- Only `al1_epoch_mgr` has a routed layout (see Layout). `al1_mshr` at the small build's sizes
-  (`PNR_PARAMS="Mshrs 16 Waves 8 EpochW 6"`, 7,795 cells) reached detailed routing with +443.3 ps
-  setup and +5.5 ps hold slack after global routing, and was stopped there by the kernel for
-  memory. No other unit was laid out, because the 4,921-cell epoch manager took 47 minutes from
-  synthesis to sign-off. `make gates-reset` also passes on the synthesized netlist of `al1_mshr`
-  at the small build's sizes. `make gates` has been run on `al1_epoch_mgr` only.
+- Only `al1_epoch_mgr` and `al1_mshr` (at the small build's sizes) have routed layouts (see
+  Layout). `make pnr PNR_UNIT=al1_tag_pipe` at the large build's sizes stopped in clock tree
+  synthesis: after the tree was built, 2,826 endpoints failed hold by up to 293.0 ps, and hold
+  repair reached its buffer limit after 4,474 buffers. The worst endpoints are registers loaded
+  straight from input ports (the same-line hold registers, from the request line). Their 44 ps
+  minimum input delay is taken from the ideal clock at the port, while the registers' clock
+  arrives through the tree. The SDC does not yet give the input and output delays of a unit laid
+  out on its own the clock latency that its neighbours' registers would have. The other units
+  have not been laid out.
 - The reference model expects the data error of a returning atomic to be reported like a failed
   write, timed from the last beat of its response or from the credited beat that cut it off. It
   cannot tell which wave is owed the error of an atomic response that completes with the error
