@@ -337,7 +337,8 @@ L2 link
 -------
 
 The link has a request channel, a write-data channel and a response channel. Each is
-credit-based, and the link shares the cache's clock.
+credit-based, and the link shares the cache's clock. A credit returned in a cycle can be spent from
+the next cycle on.
 
 Request channel
 ~~~~~~~~~~~~~~~

@@ -1,6 +1,8 @@
 # Alluvium-L1
 
-Release 1.0, which the `ID` register reports as 0x414C3110.
+Release 1.0, which the `ID` register reports as 0x414C3110. The release is not signed off yet,
+because the layout flow has not taken every unit to sign-off and `make synth` has not completed
+on the whole large build (see Known issues).
 
 Alluvium-L1 is a scoped-coherence vector L1 data cache for one GPU compute unit, written in
 SystemVerilog for the ASAP7 PDK at 450 MHz. It takes one coalesced 128-byte line request per
@@ -95,21 +97,20 @@ one target at a time, printing the time each one took. Its last line is the coun
 
 | Target | What it does | Time |
 | --- | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on each build | 14 s |
-| `make test` | unit testbenches, then every top-level test on both builds and on two swept-parameter builds, with assertions and coverage instrumentation on | 705 s |
-| `make elab` | Yosys reads both builds side by side and checks each flattened design for latches, combinational loops and multiply driven nets (undriven nets fail `make lint`) | 615 s |
-| `make formal` | every SymbiYosys proof in `dv/formal` (see the formal proofs reference) | 214 s |
-| `make mutants` | every fault of `dv/mutants.tsv` against its test, and the eqy proofs of the faults no test can catch | about 8 min |
-| `make coverage` | merges the coverage data of the last complete `make test` and checks the line, branch and cover point goals of the test plan | 7 s after `make test` |
+| `make lint` | Verilator `-Wall` and slang on each build | 17 s |
+| `make test` | unit testbenches, then every top-level test on both builds and on two swept-parameter builds, with assertions and coverage instrumentation on | 642 s |
+| `make elab` | Yosys reads both builds side by side and checks each flattened design for latches, combinational loops and multiply driven nets (undriven nets fail `make lint`) | 543 s |
+| `make formal` | every SymbiYosys proof in `dv/formal` (see the formal proofs reference) | 148 s |
+| `make mutants` | every fault of `dv/mutants.tsv` against its test, and the eqy proofs of the faults no test can catch | 445 s |
+| `make coverage` | merges the coverage data of the last complete `make test` and checks the line, branch and cover point goals of the test plan | 8 s |
 | `make sweep` | the top-level epoch and random tests on every entry of `SWEEP_ALL` in `dv/tests_epoch.mk` (eight builds over epoch widths 4, 6, 12 and 16, 2 and 16 ways, 4 and 64 MSHRs, 2 and 64 wave slots), without coverage instrumentation, closed by a table of builds, tests, results and times. `SWEEP_ONLY="<entry> ..."` runs part of the list and `SWEEP_PARALLEL=` sets how many builds run side by side (outside CI) | 2,411 s for the six builds outside `make test`, one at a time |
 | `make model` | the Murphi models of the protocol and of the main pipeline under rumur (outside CI) | about 8 min |
 | `make synth` | ASAP7 synthesis of the large build and slow-corner timing before placement (outside CI) | |
 | `make pnr` | the stock OpenROAD flow for one unit, `PNR_UNIT=<module>` with `PNR_PARAMS="<name> <value> ..."`, to a routed layout and its sign-off checks (outside CI) | |
 | `make gates-reset`, `make gates` | the synthesized netlist of a `make pnr` run from unknown state in Icarus, and one top-level test with that netlist in place of the unit (outside CI) | |
 
-The times of `make lint`, `make test`, `make elab`, `make coverage` and `make formal` were
-measured in one run of `.ci/run` on an 8-core machine that was running a layout and other
-builds beside it. `make mutants` was measured on its own in an earlier run.
+The times of the six targets of CI were measured in one run of `.ci/run`, which took 1,802 s in
+all, on an 8-core machine with no other large job running.
 
 `make test` takes `SEED=` (default 1), `TEST_TIMEOUT=` in seconds per test, `JOBS=` for the
 cores that the testbench builds and the tests share, and `BUILDS=`, `TESTS_LARGE=` and
@@ -222,33 +223,27 @@ every test passed. The other two entries (`wide_e4` and `small_e16`) are built a
 ### Coverage
 
 `make coverage` counts only the tests that passed and fails when `make test` did not complete.
-It was run on the full `make test` at seed 1 of the `.ci/run` whose times are given above, in
-which only `small/atomic_ret_error` failed.
+It was run in the `.ci/run` whose times are given above, on the full `make test` at seed 1, in
+which every test passed.
 
 | Measure | Hit | Total | Goal |
 | --- | --- | --- | --- |
-| Lines of `rtl/` | 1,805 | 1,812 (99.6%) | 90% |
-| Branches of `rtl/` | 657 | 664 (99.0%) | 90% |
-| Cover points of the test plan | 86 | 87 | every one |
+| Lines of `rtl/` | 1,828 | 1,835 (99.6%) | 90% |
+| Branches of `rtl/` | 661 | 668 (99.0%) | 90% |
+| Cover points of the test plan | 87 | 87 | every one |
 
-The cover point that this run never hit is `cov_dr4_wc_data_pending` of design review DR-4: a
-write-combining entry at the head of the write-data queue while an in-place atomic result for it
-is still on its way. In `cover_atomic_paths` on the small build every entry that an in-place
-atomic wrote reached the write-data queue three cycles after its result was written, whatever the
-gap to the operation that pushed it, so the data-pending guard of DR-4 was never needed there.
-
-`cover_dr4_pending`, added after that run, hits the point on the small build (16 cycles at seeds 1,
-2 and 3). A device or system no-return atomic is not held at stage A behind an in-place atomic on
-its line, because it neither reads the line nor takes a bank slot. It reaches C one cycle after the
-in-place atomic and pushes the entry, which heads the write-data queue two cycles later, in the last
-of the three cycles in which the result is pending. The same test never hits the point on the large
-build, where the pending bit is already clear in the first cycle in which an entry pushed behind the
-atomic can head the queue. On the small build the first half of the result is written by the cycle
-in which the point is hit, and the second half by the cycle after, so the guard delays the send by
-one cycle without changing the data. A copy of the RTL without the guard for write-combining entries
-passed `cover_dr4_pending`, `atomic_dr4_release` and `cover_atomic_paths` on the small build at seed
-1, so no test shows that the guard is needed. A full `make coverage` has not been run since the test
-was added.
+`dv/coverage_waivers.txt` is empty. The cover point `cov_dr4_wc_data_pending` of design review
+DR-4 (a write-combining entry at the head of the write-data queue while an in-place atomic result
+for it is still on its way) is hit only on the small build, 16 times, by `cover_dr4_pending`. A
+device or system no-return atomic is not held at stage A behind an in-place atomic on its line,
+because it neither reads the line nor takes a bank slot. It reaches C one cycle after the
+in-place atomic and pushes the entry, which heads the write-data queue in the last of the three
+cycles in which the result is pending. The large build writes the line in one cycle, so the
+pending bit is already clear when an entry pushed behind the atomic can first head the queue. On
+the small build the guard delays the send by one cycle without changing the data, and a copy of
+the RTL without the guard for write-combining entries passed `cover_dr4_pending`,
+`atomic_dr4_release` and `cover_atomic_paths` on the small build at seed 1, so no test shows that
+the guard is needed.
 
 ## Known issues
 
@@ -293,6 +288,16 @@ was added.
   counter.
 - The reference model cannot order a remote operation against a pending workgroup atomic, so the
   tests keep remote units off the lines that workgroup atomics use.
+- The check of a returning atomic's data error in the reference model has not been run against a
+  design with a planted fault.
+- `corner_err_same_cycle` pairs one pipeline error (a store of scope 3) with the two link errors
+  `LINK_DATA` and `LINK_ACK` only, and was run at seed 1 only.
+- The invalidate queue of the write tracking keeps one entry per write tag, although with the
+  invalidate admitted at A in the cycle after its push it never holds more than one. The depth was
+  kept so that the overflow argument of design review RR-2 does not rest on timing, at a cost in
+  area.
+- `ReleaseWithinBound` restarts a wave's count on each store or release of the wave, so a release
+  whose wave keeps writing is checked only once the writes stop.
 - The release completion bound of the formal proof `epoch_release` (9 cycles after the last
   acknowledgement) holds with the release lane always ready and a deferred phase flip admitted at
   once, and system releases are left out. In simulation the concurrent assertion
@@ -304,17 +309,13 @@ was added.
   A line whose age has wrapped a whole counter range reads as young again, so only the formal
   proof `epoch_window_line` (4 sets, bounded at depth 32) tracks a line's true age.
 - Mutants M017 and M028 are waived by reasoning from the code, not by proof.
-- CI takes more than the half hour aimed at: lint, test, elab and formal took 1,548 s together in
-  the run above. `make mutants` took 3,507 s in that run, because other builds on the machine ran
-  it out of memory while the mutant testbenches compiled, and its eqy proof of M005 hit its
-  900 s limit there and failed the target. The same proof on the present response buffer passed
-  in 222 s (415 s of processor time) in a `make equiv` run beside `make test`. Alone, `make
-  mutants` took about 8 minutes in an earlier run. Most of `make elab` is Yosys's check, in its
-  exact model of the byte-masked multiplexers and demultiplexers of the write-combining and
-  combining buffers, which it builds in time that grows with the square of their width. `make
-  test` and `make elab` are not run side by side in `.ci/run`, because two testbench builds (up
-  to about 4 GB each) and the check of both builds (6.4 GB for the large one and 3.1 GB for the
-  small one) would take most of the machine's memory. `make formal` next to `make mutants` has
-  not been measured. The bit-level loop search that elab ran before the
-  atomic unit was merged needs more than 20 GB and was dropped, and loops are found by Yosys's
-  check and by Verilator's lint.
+- CI takes about the half hour aimed at, and more when the machine is shared: the run above took
+  1,802 s, and an earlier one on a machine shared with layout and other builds took 3,507 s in
+  `make mutants` alone, where the eqy proof of M005 hit its 900 s limit and failed the target.
+  Most of `make elab` is Yosys's check, in its exact model of the byte-masked multiplexers and
+  demultiplexers of the write-combining and combining buffers, which it builds in time that grows
+  with the square of their width. `make test` and `make elab` are not run side by side in
+  `.ci/run`, because two testbench builds (up to about 4 GB each) and the check of both builds
+  (6.4 GB for the large one and 3.1 GB for the small one) would take most of the machine's memory.
+  The bit-level loop search that elab ran before the atomic unit was merged needs more than 20 GB
+  and was dropped, and loops are found by Yosys's check and by Verilator's lint.
