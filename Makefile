@@ -16,7 +16,7 @@ WAIVERS := rtl/lint/verilator.vlt
 # finds it useless at the values of one build.
 SLANG_WAIVERS := -Wno-useless-cast
 
-UNIT_TESTS := tb_al1_ram tb_al1_fifo tb_al1_rsp_buf tb_al1_atomic tb_al1_regs
+UNIT_TESTS := tb_al1_ram tb_al1_fifo tb_al1_rsp_buf tb_al1_atomic tb_al1_regs tb_al1_amo_alu
 include dv/tests.mk
 
 JOBS ?= $(shell nproc)

@@ -22,3 +22,6 @@ dv/unit/tb_al1_rsp_buf_case.sv
 dv/unit/tb_al1_rsp_buf.sv
 rtl/al1_regs.sv
 dv/unit/tb_al1_regs.sv
+dv/unit/tb_al1_amo_alu_pkg.sv
+dv/unit/tb_al1_amo_alu_case.sv
+dv/unit/tb_al1_amo_alu.sv
