@@ -5,9 +5,9 @@ The block is verified by self-checking simulation in Verilator. The top-level te
 front side from a coalescer model, answers the link from an L2 model with golden memory, random
 latency, out-of-order responses and credit backpressure, and checks every response and completion
 against the transaction-level reference model. Unit testbenches cover the RAM wrappers, the FIFO,
-the response buffer, the atomic unit and the register block on their own. Every top-level test
-runs on the large and the small build, and the sweep builds of ``make test`` repeat the epoch and
-random tests at other epoch widths, way counts, MSHR counts and wave counts.
+the response buffer, the atomic unit, the lane ALU and the register block on their own. Every
+top-level test runs on the large and the small build, and the sweep builds of ``make test`` repeat
+the epoch and random tests at other epoch widths, way counts, MSHR counts and wave counts.
 
 Coverage is measured on every test of ``make test``. The coverage goals are:
 
@@ -482,6 +482,74 @@ Each of these faults, planted in a copy of ``al1_regs``, made the test fail at s
      - 464
    * - ``CNT_LANES`` adds only bits 4:0 of the lane count
      - 56
+
+Lane ALU
+--------
+
+The unit testbench ``tb_al1_amo_alu`` checks ``al1_amo_alu`` alone at ``Bytes`` of 8 (one pair),
+32 (a bank beat) and 128 (a line). Its model works on 32-bit words and builds a 64-bit lane from
+the two words of an aligned pair, taking the carry into the high word and the order of equal high
+words from the low word. A result byte is the old byte where the mask bit is clear, the operand
+byte where the prior bit is clear, and the byte of the lane result otherwise. Every vector is held
+for one cycle and the whole result is compared.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Run
+     - Traffic and checks
+   * - edge values
+     - Every opcode at both widths with each of the 400 ordered pairs of 20 edge values as old
+       value and operand, with every mask and prior bit set. Each pair of the line holds another
+       combination in every vector, so every pair position sees all 400. The values are zero, all
+       ones, the signed limits of 32 and 64 bits, sums that carry across bit 31 and bit 63, values
+       with one half equal and the sign bit set in the other half of one of them, and equal values.
+   * - random
+     - 6,400 vectors of random opcode and width. An operand word is random, an edge value, a
+       small value, or the old word itself, plus or minus one or with its sign bit inverted. Mask
+       and prior are random by byte, by word or by pair, or all set.
+
+The test fails on any mismatch, when an opcode and width of an instance saw other than 400 edge
+vectors or fewer than 200 random ones, and when the instances are not done within 1,000 cycles
+of the planned vector count. It prints the check counts of every opcode and width of each
+instance and the first eight mismatches of each instance.
+
+Each of these faults, planted in a copy of ``al1_amo_alu``, made the test fail at seed 1. All but
+the last two were planted in a copy written as one datapath per pair, with the adder's carry cut
+at bit 32 for 32-bit operations and minimum and maximum taken from per-half compares, which
+passes the test. Errors are the failing vectors of the three instances together.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Fault
+     - Errors
+   * - the carry of a 32-bit add enters the high word
+     - 1,372
+   * - a 64-bit add drops the carry at bit 32
+     - 1,414
+   * - the signed compare of the high half is unsigned
+     - 6,962
+   * - the signed compare of the low half is unsigned
+     - 3,448
+   * - a 64-bit compare ignores the low half when the high halves are equal
+     - 2,283
+   * - a 64-bit signed compare orders the low halves as signed
+     - 1,370
+   * - minimum and maximum are swapped at 64 bits
+     - 8,753
+   * - a 32-bit compare of the low word takes the result of the high word
+     - 6,569
+   * - the high four bytes of a pair take the prior bits of the low four
+     - 4,607
+   * - high halves that differ only in the sign bit count as equal
+     - 1,225
+   * - a 32-bit signed compare is unsigned (per-width design)
+     - 3,975
+   * - signed maximum returns the minimum (per-width design)
+     - 4,402
 
 Status
 ------
