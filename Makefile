@@ -137,18 +137,19 @@ formal:
 model:
 	$(MAKE) -C model BUILD_DIR=$(abspath $(BUILD_DIR)/model)
 
-# large build through the ORFS synthesis step, then slow-corner timing before placement
+# Large build through the ORFS synthesis step, then slow-corner timing before placement. Every
+# unit of al1_top stays a module of its own, and the report gives its cells, area and paths.
 SYNTH_DIR := $(BUILD_DIR)/synth
 SYNTH_JOBS ?= 2
 ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
-  WORK_HOME=$(abspath $(SYNTH_DIR)) NUM_CORES=$(SYNTH_JOBS)
+  WORK_HOME=$(abspath $(SYNTH_DIR)) NUM_CORES=$(SYNTH_JOBS) AL1_KEEP_UNITS=1
 
 synth: check-flow
 	$(ORFS) synth
 	@rm -rf $(SYNTH_DIR)/timing && mkdir -p $(SYNTH_DIR)/timing
 	AL1_BEFORE_PLACEMENT=1 $(ORFS) run RUN_SCRIPT=$(abspath syn/report.tcl) \
 	  RUN_LOG_NAME_STEM=al1_timing AL1_REPORT_DIR=$(abspath $(SYNTH_DIR)/timing)
-	python3 syn/summary.py synth --combining $(SYNTH_DIR)/timing
+	python3 syn/summary.py synth --units --combining $(SYNTH_DIR)/timing
 
 # One unit, or al1_top at reduced sizes, through the whole ORFS flow. PNR_UNIT names the top
 # module and PNR_PARAMS overrides its parameters, for example PNR_PARAMS="CmbEntries 4".

@@ -20,6 +20,20 @@ export SDC_FILE = $(AL1_ROOT)/syn/al1_top.sdc
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
+# Units of al1_top, as instance:module. AL1_KEEP_UNITS=1 keeps each of them as a module of its
+# own through synthesis, so that Yosys never holds the whole design flattened and the timing
+# report can give cells, area and paths by unit. Other modules are flattened into their unit.
+# read_slang names a module after the path of its instance, hence the suffix. A layout run keeps
+# the default of a flat netlist, because the gate-level checks read it.
+AL1_KEEP_UNITS ?= 0
+AL1_UNITS ?= u_tag_pipe:al1_tag_pipe u_epoch_mgr:al1_epoch_mgr u_mshr:al1_mshr \
+  u_data_banks:al1_data_banks u_ret_path:al1_ret_path u_store_path:al1_store_path \
+  u_link:al1_link u_atomic:al1_atomic u_regs:al1_regs
+ifeq ($(AL1_KEEP_UNITS),1)
+export AL1_UNITS
+export SYNTH_KEEP_MODULES = $(foreach unit,$(AL1_UNITS),$(lastword $(subst :, ,$(unit)))$$$(AL1_UNIT).$(firstword $(subst :, ,$(unit))))
+endif
+
 # corners
 export CORNER = WC
 export CORNERS = WC BC

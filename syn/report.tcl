@@ -1,5 +1,8 @@
 set results $::env(RESULTS_DIR)
 set out $::env(AL1_REPORT_DIR)
+set design $::env(DESIGN_NAME)
+set shown_paths 20
+set crossing_paths 5
 
 foreach lib $::env(WC_LIB_FILES) {
   read_liberty $lib
@@ -9,22 +12,72 @@ read_db $results/1_synth.odb
 # conditions already resolved.
 read_sdc $::env(SDC_FILE)
 
-# cell and macro counts
-set cells 0
-set macros 0
-foreach inst [[ord::get_db_block] getInsts] {
-  incr cells
-  if {[[$inst getMaster] isBlock]} {
-    incr macros
+# Units kept as modules of their own, as instance:module. The netlist is linked flat, so a cell
+# belongs to the unit whose instance begins its name, and every other cell to the design itself.
+set units [dict create]
+if {[info exists ::env(AL1_UNITS)]} {
+  foreach unit $::env(AL1_UNITS) {
+    lassign [split $unit :] instance module
+    dict set units $instance $module
   }
 }
+
+proc domain {name} {
+  set slash [string first / $name]
+  if {$slash > 0 && [dict exists $::units [string range $name 0 [expr {$slash - 1}]]]} {
+    return [string range $name 0 [expr {$slash - 1}]]
+  }
+  return $::design
+}
+
+# cell, area and macro counts
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set domains [concat [dict keys $units] [list $design]]
+foreach name $domains {
+  dict set cells $name 0
+  dict set area $name 0.0
+  dict set macros $name 0
+  dict set macro_names $name {}
+}
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set name [domain [$inst getName]]
+  dict incr cells $name
+  dict set area $name [expr {[dict get $area $name] + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  if {[$master isBlock]} {
+    dict incr macros $name
+    dict lappend macro_names $name [$inst getName]
+  }
+}
+set total_cells 0
+set total_area 0.0
+set total_macros 0
+foreach name $domains {
+  incr total_cells [dict get $cells $name]
+  set total_area [expr {$total_area + [dict get $area $name]}]
+  incr total_macros [dict get $macros $name]
+}
 set file [open $out/counts.rpt w]
-puts $file "cells $cells"
-puts $file "macros $macros"
+puts $file "cells $total_cells"
+puts $file "area [format %.1f $total_area]"
+puts $file "macros $total_macros"
 close $file
 
+if {[dict size $units] > 0} {
+  set file [open $out/units.rpt w]
+  foreach name $domains {
+    set module [expr {$name eq $design ? $design : [dict get $units $name]}]
+    if {[dict get $cells $name] == 0 && $name ne $design} {
+      error "no cells found in unit $name ($module)"
+    }
+    puts $file [format "unit %s %s %d %.1f %d" $name $module [dict get $cells $name] [dict get $area $name] [dict get $macros $name]]
+  }
+  close $file
+}
+
 # setup paths
-report_checks -path_delay max -group_path_count 20 -fields {slew cap fanout} -digits 1 > $out/setup_paths.rpt
+report_checks -path_delay max -group_path_count $shown_paths -fields {slew cap fanout} -digits 1 > $out/setup_paths.rpt
 
 # endpoint summary
 set file [open $out/endpoints.rpt w]
@@ -33,14 +86,135 @@ puts $file "tns [format %.1f [sta::total_negative_slack -max]]"
 puts $file "failing_endpoints [sta::endpoint_violation_count max]"
 close $file
 
+# One line per path: section, slack, logic depth, start and end points, their units, and the
+# units that the path passes through in order. The logic depth counts the cells between the
+# start and end points.
+proc path_line {section path_end} {
+  set points [get_property $path_end points]
+  set start [point_name [get_property $path_end startpoint]]
+  set end [point_name [get_property $path_end endpoint]]
+  set through {}
+  set stages {}
+  foreach point $points {
+    set pin [get_property $point pin]
+    set name [get_full_name $pin]
+    set unit [domain $name]
+    if {[lindex $through end] ne $unit} {
+      lappend through $unit
+    }
+    if {![$pin is_top_level_port]} {
+      dict set stages [get_full_name [$pin instance]] 1
+    }
+  }
+  set depth [dict size $stages]
+  foreach edge [list [get_property $path_end startpoint] [get_property $path_end endpoint]] {
+    if {![$edge is_top_level_port]} {
+      incr depth -1
+    }
+  }
+  set slack [get_property $path_end slack]
+  return [format "%s %.1f %d %s %s %s %s %s" $section $slack $depth $start $end [domain $start] \
+    [domain $end] [join $through ,]]
+}
+
+# The path reports are appended to by report_checks, so a heading reopens the file at its end.
+proc heading {path text} {
+  set file [open $path a]
+  puts $file $text
+  close $file
+}
+
+# registers and macros are named by instance, ports by name
+proc point_name {pin} {
+  if {[$pin is_top_level_port]} {
+    return [get_full_name $pin]
+  }
+  return [get_full_name [$pin instance]]
+}
+
+set paths [open $out/paths.rpt w]
+foreach path_end [find_timing_paths -path_delay max -group_path_count $shown_paths] {
+  puts $paths [path_line worst $path_end]
+}
+
+# Worst path ending in each unit, and the worst paths from the registers and macros of other
+# units. Top-level ports are left out of the crossing paths, because their budgets are set by
+# the SDC and their paths show in the lists above.
+if {[dict size $units] > 0} {
+  foreach name $domains {
+    dict set starts $name {}
+  }
+  foreach cell [all_registers -cells] {
+    dict lappend starts [domain [get_full_name $cell]] $cell
+  }
+  foreach name $domains {
+    foreach macro [dict get $macro_names $name] {
+      dict lappend starts $name [sta::find_instance $macro]
+    }
+  }
+
+  close [open $out/unit_paths.rpt w]
+  close [open $out/crossing_paths.rpt w]
+  foreach name $domains {
+    if {$name eq $design} {
+      set module $design
+      set members [concat [all_outputs] [dict get $starts $design]]
+      set registers [dict get $starts $design]
+    } else {
+      set module [dict get $units $name]
+      set members [get_cells $name/*]
+      set registers $members
+    }
+
+    set worst [find_timing_paths -path_delay max -to $members -group_path_count 1]
+    if {[llength $worst] == 0} {
+      if {$name ne $design} {
+        error "no timing path ends in unit $name ($module)"
+      }
+    } else {
+      puts $paths [path_line unit:$name [lindex $worst 0]]
+      heading $out/unit_paths.rpt "unit $name ($module)"
+      report_checks -path_delay max -to $members -fields {slew cap fanout} -digits 1 >> $out/unit_paths.rpt
+    }
+
+    set others {}
+    foreach other $domains {
+      if {$other ne $name} {
+        lappend others {*}[dict get $starts $other]
+      }
+    }
+    if {[llength $others] > 0 && [llength $registers] > 0} {
+      set crossing [find_timing_paths -path_delay max -from $others -to $registers -group_path_count $crossing_paths]
+      foreach path_end $crossing {
+        puts $paths [path_line crossing $path_end]
+      }
+      if {[llength $crossing] > 0} {
+        heading $out/crossing_paths.rpt "unit $name ($module)"
+        report_checks -path_delay max -from $others -to $registers -group_path_count $crossing_paths -fields {slew cap fanout} -digits 1 >> $out/crossing_paths.rpt
+      }
+    }
+  }
+}
+
 # combining accumulate path, from the accumulate registers into the entry data and the bypass
 # register of the atomic unit
-set combining_units {al1_top u_atomic. al1_atomic {}}
-if {[dict exists $combining_units $::env(DESIGN_NAME)]} {
-  set prefix [dict get $combining_units $::env(DESIGN_NAME)]
+set combining_units [dict create al1_atomic {}]
+if {[dict exists $units u_atomic]} {
+  dict set combining_units al1_top u_atomic/
+} else {
+  dict set combining_units al1_top u_atomic.
+}
+if {[dict exists $combining_units $design]} {
+  set prefix [dict get $combining_units $design]
   set combining [get_cells -quiet [list ${prefix}data_q* ${prefix}result_q*]]
   if {[llength $combining] == 0} {
-    error "no combining entry registers found"
+    error "no combining entry registers found under '$prefix'"
   }
-  report_checks -path_delay max -to $combining -digits 1 > $out/combining_path.rpt
+  set worst [find_timing_paths -path_delay max -to $combining -group_path_count 1]
+  if {[llength $worst] == 0} {
+    error "no timing path ends in the combining entry registers"
+  }
+  puts $paths [path_line combining [lindex $worst 0]]
+  report_checks -path_delay max -to $combining -fields {slew cap fanout} -digits 1 > $out/combining_path.rpt
 }
+close $paths

@@ -72,29 +72,115 @@ def row(name, value, digits=1):
     print(f"{name:<24}{value:>10.{digits}f}")
 
 
+PATH_LINE = re.compile(
+    r"(worst|unit:\S+|crossing|combining) (-?\d+\.\d) (\d+) (\S+) (\S+) (\S+) (\S+) (\S+)"
+)
+UNIT_LINE = re.compile(r"unit (\S+) (\S+) (\d+) (\d+\.\d) (\d+)")
+
+
+def path_lines(path):
+    result = []
+    for line in read(path).splitlines():
+        match = PATH_LINE.fullmatch(line.strip())
+        if not match:
+            fail(f"{path}: unexpected line '{line}'")
+        section, slack, depth, start, end, start_unit, end_unit, through = match.groups()
+        result.append(
+            {
+                "section": section,
+                "slack": float(slack),
+                "depth": int(depth),
+                "start": start,
+                "end": end,
+                "start_unit": start_unit,
+                "end_unit": end_unit,
+                "through": through.split(","),
+            }
+        )
+    return result
+
+
+def section(lines, name, path):
+    found = [line for line in lines if line["section"] == name]
+    if not found:
+        fail(f"{path}: no {name} path")
+    return found
+
+
+def show_paths(lines):
+    print(f"{'slack':>10}{'depth':>7}  start point -> end point")
+    for line in lines:
+        print(f"{line['slack']:>10.1f}{line['depth']:>7}  {line['start']} -> {line['end']}")
+        print(f"{'':>19}units {' > '.join(line['through'])}")
+
+
+def unit_table(folder, counts, lines):
+    path = folder / "units.rpt"
+    units = []
+    for line in read(path).splitlines():
+        match = UNIT_LINE.fullmatch(line.strip())
+        if not match:
+            fail(f"{path}: unexpected line '{line}'")
+        name, module, cells, area, macros = match.groups()
+        units.append((name, module, int(cells), float(area), int(macros)))
+    if len(units) < 2:
+        fail(f"{path}: no units")
+    for name, total in (("cells", sum(unit[2] for unit in units)), ("macros", sum(unit[4] for unit in units))):
+        if total != counts[name]:
+            fail(f"{path}: {name} of the units add up to {total}, not {int(counts[name])}")
+    if abs(sum(unit[3] for unit in units) - counts["area"]) > 0.1 * len(units):
+        fail(f"{path}: area of the units does not add up to {counts['area']}")
+
+    # the last line is the design's own cells, which may have no endpoint besides its outputs
+    print(f"{'unit':<16}{'module':<16}{'cells':>10}{'area (um2)':>12}{'macros':>8}{'worst slack':>13}")
+    for index, (name, module, cells, area, macros) in enumerate(units):
+        ending = [line for line in lines if line["section"] == f"unit:{name}"]
+        if not ending and index < len(units) - 1:
+            fail(f"{folder / 'paths.rpt'}: no path ending in unit {name}")
+        slack = f"{ending[0]['slack']:.1f}" if ending else "-"
+        label = name if index < len(units) - 1 else "(top level)"
+        print(f"{label:<16}{module:<16}{cells:>10}{area:>12.1f}{macros:>8}{slack:>13}")
+    print(f"{'total':<32}{int(counts['cells']):>10}{counts['area']:>12.1f}{int(counts['macros']):>8}")
+    for name in ("unit_paths.rpt", "crossing_paths.rpt"):
+        paths(folder / name)
+
+
 def synth(args):
     folder = args.folder
-    counts = fields(folder / "counts.rpt", ["cells", "macros"])
-    print(f"{'cells':<24}{int(counts['cells']):>10}")
-    print(f"{'macros':<24}{int(counts['macros']):>10}")
+    counts = fields(folder / "counts.rpt", ["cells", "area", "macros"])
     endpoints = fields(folder / "endpoints.rpt", ["worst_slack", "tns", "failing_endpoints"])
     worst = paths(folder / "setup_paths.rpt")
     if abs(worst[0][0] - endpoints["worst_slack"]) > 0.5:
         fail("worst path slack and worst endpoint slack disagree")
+    lines = path_lines(folder / "paths.rpt")
+    overall = section(lines, "worst", folder / "paths.rpt")
+    if abs(overall[0]["slack"] - endpoints["worst_slack"]) > 0.5:
+        fail("worst listed path and worst endpoint slack disagree")
 
+    if args.units:
+        unit_table(folder, counts, lines)
+    else:
+        print(f"{'cells':<24}{int(counts['cells']):>10}")
+        row("area (um2)", counts["area"])
+        print(f"{'macros':<24}{int(counts['macros']):>10}")
+    print()
     print("slow corner before placement, clock clk_i, times in ps")
     row("worst slack", endpoints["worst_slack"])
     row("total neg. slack", endpoints["tns"])
     print(f"{'failing endpoints':<24}{int(endpoints['failing_endpoints']):>10}")
     print()
-    print(f"{'slack':>10}  start point -> end point")
-    for slack, start, end in worst[:SHOWN_PATHS]:
-        print(f"{slack:>10.1f}  {start} -> {end}")
+    show_paths(sorted(overall, key=lambda line: line["slack"])[:SHOWN_PATHS])
+    if args.units:
+        crossing = section(lines, "crossing", folder / "paths.rpt")
+        print()
+        print("paths between units")
+        show_paths(sorted(crossing, key=lambda line: line["slack"])[:SHOWN_PATHS])
     if args.combining:
-        slack, start, end = paths(folder / "combining_path.rpt")[0]
+        combining = section(lines, "combining", folder / "paths.rpt")
+        paths(folder / "combining_path.rpt")
         print()
         print("combining accumulate path")
-        print(f"{slack:>10.1f}  {start} -> {end}")
+        show_paths(combining)
 
     if args.max_cells is not None and counts["cells"] > args.max_cells:
         fail(f"{int(counts['cells'])} cells, more than the {args.max_cells} a layout run takes")
@@ -152,6 +238,7 @@ def main():
     before.add_argument("--max-cells", type=int)
     before.add_argument("--before-layout", action="store_true")
     before.add_argument("--combining", action="store_true")
+    before.add_argument("--units", action="store_true")
     before.add_argument("folder", type=Path)
     after = stages.add_parser("layout")
     after.add_argument("--route-metrics", type=Path, required=True)
