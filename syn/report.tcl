@@ -77,7 +77,7 @@ if {[dict size $units] > 0} {
 }
 
 # setup paths
-report_checks -path_delay max -group_path_count $shown_paths -fields {slew cap fanout} -digits 1 > $out/setup_paths.rpt
+report_checks -path_delay max -group_path_count $shown_paths -fields {slew cap fanout net} -digits 1 > $out/setup_paths.rpt
 
 # endpoint summary
 set file [open $out/endpoints.rpt w]
@@ -86,20 +86,25 @@ puts $file "tns [format %.1f [sta::total_negative_slack -max]]"
 puts $file "failing_endpoints [sta::endpoint_violation_count max]"
 close $file
 
-# One line per path: section, slack, logic depth, start and end points, their units, and the
-# units that the path passes through in order. The logic depth counts the cells between the
-# start and end points.
+# One line per path: section, slack, logic depth, start and end points, their units, the units
+# that the path passes through in order, and the nets on which it enters each of them after the
+# first. The logic depth counts the cells between the start and end points.
 proc path_line {section path_end} {
   set points [get_property $path_end points]
   set start [point_name [get_property $path_end startpoint]]
   set end [point_name [get_property $path_end endpoint]]
   set through {}
+  set nets {}
   set stages {}
   foreach point $points {
     set pin [get_property $point pin]
     set name [get_full_name $pin]
     set unit [domain $name]
     if {[lindex $through end] ne $unit} {
+      if {[llength $through] > 0} {
+        set net [$pin net]
+        lappend nets [expr {$net eq "NULL" ? $name : [get_full_name $net]}]
+      }
       lappend through $unit
     }
     if {![$pin is_top_level_port]} {
@@ -113,8 +118,11 @@ proc path_line {section path_end} {
     }
   }
   set slack [get_property $path_end slack]
-  return [format "%s %.1f %d %s %s %s %s %s" $section $slack $depth $start $end [domain $start] \
-    [domain $end] [join $through ,]]
+  if {[llength $nets] == 0} {
+    set nets -
+  }
+  return [format "%s %.1f %d %s %s %s %s %s %s" $section $slack $depth $start $end [domain $start] \
+    [domain $end] [join $through ,] [join $nets ,]]
 }
 
 # The path reports are appended to by report_checks, so a heading reopens the file at its end.
@@ -174,7 +182,7 @@ if {[dict size $units] > 0} {
     } else {
       puts $paths [path_line unit:$name [lindex $worst 0]]
       heading $out/unit_paths.rpt "unit $name ($module)"
-      report_checks -path_delay max -to $members -fields {slew cap fanout} -digits 1 >> $out/unit_paths.rpt
+      report_checks -path_delay max -to $members -fields {slew cap fanout net} -digits 1 >> $out/unit_paths.rpt
     }
 
     set others {}
@@ -190,7 +198,7 @@ if {[dict size $units] > 0} {
       }
       if {[llength $crossing] > 0} {
         heading $out/crossing_paths.rpt "unit $name ($module)"
-        report_checks -path_delay max -from $others -to $registers -group_path_count $crossing_paths -fields {slew cap fanout} -digits 1 >> $out/crossing_paths.rpt
+        report_checks -path_delay max -from $others -to $registers -group_path_count $crossing_paths -fields {slew cap fanout net} -digits 1 >> $out/crossing_paths.rpt
       }
     }
   }
@@ -215,6 +223,6 @@ if {[dict exists $combining_units $design]} {
     error "no timing path ends in the combining entry registers"
   }
   puts $paths [path_line combining [lindex $worst 0]]
-  report_checks -path_delay max -to $combining -fields {slew cap fanout} -digits 1 > $out/combining_path.rpt
+  report_checks -path_delay max -to $combining -fields {slew cap fanout net} -digits 1 > $out/combining_path.rpt
 }
 close $paths

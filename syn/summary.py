@@ -73,7 +73,7 @@ def row(name, value, digits=1):
 
 
 PATH_LINE = re.compile(
-    r"(worst|unit:\S+|crossing|combining) (-?\d+\.\d) (\d+) (\S+) (\S+) (\S+) (\S+) (\S+)"
+    r"(worst|unit:\S+|crossing|combining) (-?\d+\.\d) (\d+) (\S+) (\S+) (\S+) (\S+) (\S+) (\S+)"
 )
 UNIT_LINE = re.compile(r"unit (\S+) (\S+) (\d+) (\d+\.\d) (\d+)")
 
@@ -84,7 +84,9 @@ def path_lines(path):
         match = PATH_LINE.fullmatch(line.strip())
         if not match:
             fail(f"{path}: unexpected line '{line}'")
-        section, slack, depth, start, end, start_unit, end_unit, through = match.groups()
+        section, slack, depth, start, end, start_unit, end_unit, through, nets = match.groups()
+        if len(through.split(",")) != len(nets.split(",")) + (nets != "-"):
+            fail(f"{path}: units and boundary nets do not agree in '{line}'")
         result.append(
             {
                 "section": section,
@@ -95,6 +97,7 @@ def path_lines(path):
                 "start_unit": start_unit,
                 "end_unit": end_unit,
                 "through": through.split(","),
+                "nets": [] if nets == "-" else nets.split(","),
             }
         )
     return result
@@ -111,7 +114,10 @@ def show_paths(lines):
     print(f"{'slack':>10}{'depth':>7}  start point -> end point")
     for line in lines:
         print(f"{line['slack']:>10.1f}{line['depth']:>7}  {line['start']} -> {line['end']}")
-        print(f"{'':>19}units {' > '.join(line['through'])}")
+        units = line["through"][0]
+        for unit, net in zip(line["through"][1:], line["nets"]):
+            units += f" > ({net}) > {unit}"
+        print(f"{'':>19}{units}")
 
 
 def unit_table(folder, counts, lines):
