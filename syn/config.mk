@@ -20,11 +20,12 @@ export SDC_FILE = $(AL1_ROOT)/syn/al1_top.sdc
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
-# Units of al1_top, as instance:module. AL1_KEEP_UNITS=1 keeps each of them as a module of its
-# own through synthesis, so that Yosys never holds the whole design flattened and the timing
-# report can give cells, area and paths by unit. Other modules are flattened into their unit.
-# read_slang names a module after the path of its instance, hence the suffix. A layout run keeps
-# the default of a flat netlist, because the gate-level checks read it.
+# Units of al1_top, as instance:module. make synth sets AL1_KEEP_UNITS=1, which keeps exactly
+# these modules through synthesis and flattens everything inside them. Yosys then does not
+# optimize the whole design as one module, and the report can give cells, area and paths by
+# unit. SYNTH_HIERARCHICAL would instead keep any module above a size threshold, down to FIFOs.
+# read_slang names a module after the path of its instance, hence the suffix. Layout runs stay
+# flat, because the gate-level checks read a flat netlist.
 AL1_KEEP_UNITS ?= 0
 AL1_UNITS ?= u_tag_pipe:al1_tag_pipe u_epoch_mgr:al1_epoch_mgr u_mshr:al1_mshr \
   u_data_banks:al1_data_banks u_ret_path:al1_ret_path u_store_path:al1_store_path \
