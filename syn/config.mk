@@ -20,6 +20,21 @@ export SDC_FILE = $(AL1_ROOT)/syn/al1_top.sdc
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
+# Units of al1_top, as instance:module. make synth sets AL1_KEEP_UNITS=1, which keeps exactly
+# these modules through synthesis and flattens everything inside them. Yosys then does not
+# optimize the whole design as one module, and the report can give cells, area and paths by
+# unit. SYNTH_HIERARCHICAL would instead keep any module above a size threshold, down to FIFOs.
+# read_slang names a module after the path of its instance, hence the suffix. Layout runs stay
+# flat, because the gate-level checks read a flat netlist.
+AL1_KEEP_UNITS ?= 0
+AL1_UNITS ?= u_tag_pipe:al1_tag_pipe u_epoch_mgr:al1_epoch_mgr u_mshr:al1_mshr \
+  u_data_banks:al1_data_banks u_ret_path:al1_ret_path u_store_path:al1_store_path \
+  u_link:al1_link u_atomic:al1_atomic u_regs:al1_regs
+ifeq ($(AL1_KEEP_UNITS),1)
+export AL1_UNITS
+export SYNTH_KEEP_MODULES = $(foreach unit,$(AL1_UNITS),$(lastword $(subst :, ,$(unit)))$$$(AL1_UNIT).$(firstword $(subst :, ,$(unit))))
+endif
+
 # corners
 export CORNER = WC
 export CORNERS = WC BC
