@@ -10,7 +10,7 @@ module al1_store_path
     parameter int unsigned LinkBytes = 64,
     parameter int unsigned CmbEntries = 16,
     parameter int unsigned RelQueueDepth = 4,
-    parameter int unsigned InvalDepth = WriteTags,
+    parameter int unsigned InvalDepth = 2,
     parameter int unsigned DrainPatience = 16,
     localparam int unsigned LinkBits = LinkBytes * 8
 ) (

@@ -8,7 +8,7 @@ module al1_wr_track
     parameter int unsigned CmbEntries = 16,
     parameter int unsigned WriteTags = 64,
     parameter int unsigned RelQueueDepth = 4,
-    parameter int unsigned InvalDepth = 16
+    parameter int unsigned InvalDepth = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -422,7 +422,9 @@ module al1_wr_track
   assign ack_sysrel = ack_valid_q && ack_rec.kind == TRACK_SYSREL;
 
   // Lines to invalidate after a failed write, with the write tag that the link holds until the
-  // invalidate is admitted. One entry per write tag is therefore enough.
+  // invalidate is admitted. Stage A takes each one in the cycle after its push, so the queue holds
+  // one entry between cycles. The second place lets a push on the next acknowledgement meet that
+  // pop, because the FIFO reports full at its depth whether or not it pops.
   assign inval_push = ack_write && ack_error_q;
 
   al1_fifo #(
@@ -613,7 +615,7 @@ module al1_wr_track
   `AL1_ASSERT_INIT(TagsPowerOfTwo, (WriteTags & (WriteTags - 1)) == 0 && WriteTags <= 64)
   `AL1_ASSERT_INIT(WavesInRange, Waves >= 2 && Waves <= MaxWaves)
   `AL1_ASSERT_INIT(QueueDepthLegal, RelQueueDepth >= 2)
-  `AL1_ASSERT_INIT(InvalHoldsEveryTag, InvalDepth >= WriteTags)
+  `AL1_ASSERT_INIT(InvalTakesBackToBack, InvalDepth >= 2)
 
 `ifndef SYNTHESIS
   // Release completion bound. A wave counts the cycles since its write counters cleared and its
