@@ -451,8 +451,10 @@ listed wave in its recorded phase. An acknowledgement with the error flag also s
 of each listed wave and queues the line for an invalidate operation, because a resident
 copy may hold bytes that the L2 never took. The queue entry also carries the write tag, which
 the link keeps out of the free pool until the invalidate is admitted at A. Stage A takes an
-invalidate in the cycle after it is queued (see Admission), and the queue keeps one entry per
-write tag, so its depth does not rest on that timing.
+invalidate in the cycle after it is queued (see Admission), so the queue holds at most one
+invalidate from one cycle to the next. It has two entries, because an error acknowledgement on the
+next cycle is pushed in the cycle in which the first invalidate is popped, and the FIFO refuses a
+push when it is full even if it pops in the same cycle.
 
 Release sequencing
 ~~~~~~~~~~~~~~~~~~

@@ -292,10 +292,6 @@ the guard is needed.
   design with a planted fault.
 - `corner_err_same_cycle` pairs one pipeline error (a store of scope 3) with the two link errors
   `LINK_DATA` and `LINK_ACK` only, and was run at seed 1 only.
-- The invalidate queue of the write tracking keeps one entry per write tag, although with the
-  invalidate admitted at A in the cycle after its push it never holds more than one. The depth was
-  kept so that the overflow argument of design review RR-2 does not rest on timing, at a cost in
-  area.
 - `ReleaseWithinBound` restarts a wave's count on each store or release of the wave, so a release
   whose wave keeps writing is checked only once the writes stop.
 - The release completion bound of the formal proof `epoch_release` (9 cycles after the last
