@@ -163,8 +163,12 @@ otherwise.
      - A write tag acknowledged with an error is held until its invalidate is admitted at A, so
        the invalidate queue never holds more entries than there are write tags. Invalidates go
        ahead of system releases among the store path's operations, to avoid a wait on a held tag.
-     - ``link_ack_storm`` (more error acknowledgements than write tags in flight), assertion
-       ``InvalOverflow``. Not run on the design without the fix.
+       Since stage A admits each invalidate in the cycle after its push (RR-12), the queue holds
+       two entries, enough for an acknowledgement on each of two consecutive cycles.
+     - ``link_ack_storm`` (more error acknowledgements than write tags in flight), assertions
+       ``InvalOverflow`` and ``InvalNextCycle``, formal proof ``tag_holder``. Not run on the
+       design without the fix. A copy with a one-entry queue fails ``link_ack_storm`` on
+       ``InvalOverflow``.
    * - RR-3
      - A remote unit adds to word X while a combining entry holds a local add and a returning
        atomic to X waits behind it. The reference model computed atomics when they were accepted,
