@@ -16,55 +16,94 @@ module al1_amo_alu
     output logic [ Bits-1:0] result_o
 );
 
-  localparam int unsigned Pairs = Bytes / 8;
+  localparam int unsigned PairBytes = 8;
+  localparam int unsigned PairBits = PairBytes * 8;
+  localparam int unsigned HalfBits = PairBits / 2;
+  localparam int unsigned Pairs = Bytes / PairBytes;
 
-  function automatic logic [63:0] lane_op(amo_e amo, logic wide, logic [63:0] a, logic [63:0] b);
-    logic [63:0] r;
-    logic a_less_u;
-    logic a_less_s;
-    if (wide) begin
-      a_less_u = a < b;
-      a_less_s = $signed(a) < $signed(b);
-    end else begin
-      a_less_u = a[31:0] < b[31:0];
-      a_less_s = $signed(a[31:0]) < $signed(b[31:0]);
+  // opcode decode
+  logic signed_op;
+  logic min_op;
+  logic low_signed;
+
+  assign signed_op  = amo_i inside {AMO_SMIN, AMO_SMAX};
+  assign min_op     = amo_i inside {AMO_SMIN, AMO_UMIN};
+  assign low_signed = signed_op && !wide_i;
+
+  for (genvar p = 0; p < Pairs; p++) begin : g_pair
+    logic [PairBits-1:0] old_pair;
+    logic [PairBits-1:0] operand_pair;
+    // the spliced bit of the sum carries no result
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [  PairBits:0] sum;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [HalfBits-1:0] low_old_key;
+    logic [HalfBits-1:0] low_operand_key;
+    logic [HalfBits-1:0] high_old_key;
+    logic [HalfBits-1:0] high_operand_key;
+    logic                low_less;
+    logic                high_less;
+    logic                high_equal;
+    logic                pair_less;
+    logic                low_take_old;
+    logic                high_take_old;
+    logic [PairBits-1:0] extreme;
+    logic [PairBits-1:0] pick;
+    logic [PairBits-1:0] merged;
+
+    assign old_pair = old_i[PairBits*p+:PairBits];
+    assign operand_pair = operand_i[PairBits*p+:PairBits];
+
+    // One adder serves both widths. The bit spliced in at the half boundary is wide_i on one side
+    // and zero on the other, so the low half carries into the high half only for 64-bit lanes.
+    assign sum = {old_pair[PairBits-1:HalfBits], wide_i, old_pair[HalfBits-1:0]} +
+        {operand_pair[PairBits-1:HalfBits], 1'b0, operand_pair[HalfBits-1:0]};
+
+    // half compares, signed by flipping the sign bit
+    assign low_old_key = {old_pair[HalfBits-1] ^ low_signed, old_pair[HalfBits-2:0]};
+    assign low_operand_key = {operand_pair[HalfBits-1] ^ low_signed, operand_pair[HalfBits-2:0]};
+    assign high_old_key = {old_pair[PairBits-1] ^ signed_op, old_pair[PairBits-2:HalfBits]};
+    assign high_operand_key = {
+      operand_pair[PairBits-1] ^ signed_op, operand_pair[PairBits-2:HalfBits]
+    };
+
+    assign low_less = low_old_key < low_operand_key;
+    assign high_less = high_old_key < high_operand_key;
+    assign high_equal = old_pair[PairBits-1:HalfBits] == operand_pair[PairBits-1:HalfBits];
+    assign pair_less = high_less || (high_equal && low_less);
+
+    // min and max
+    assign low_take_old = (wide_i ? pair_less : low_less) == min_op;
+    assign high_take_old = (wide_i ? pair_less : high_less) == min_op;
+    assign extreme[HalfBits-1:0] =
+        low_take_old ? old_pair[HalfBits-1:0] : operand_pair[HalfBits-1:0];
+    assign extreme[PairBits-1:HalfBits] =
+        high_take_old ? old_pair[PairBits-1:HalfBits] : operand_pair[PairBits-1:HalfBits];
+
+    always_comb begin
+      case (amo_i)
+        AMO_ADD:  pick = {sum[PairBits:HalfBits+1], sum[HalfBits-1:0]};
+        AMO_SMIN: pick = extreme;
+        AMO_SMAX: pick = extreme;
+        AMO_UMIN: pick = extreme;
+        AMO_UMAX: pick = extreme;
+        AMO_AND:  pick = old_pair & operand_pair;
+        AMO_OR:   pick = old_pair | operand_pair;
+        AMO_XOR:  pick = old_pair ^ operand_pair;
+        default:  pick = old_pair;
+      endcase
     end
-    case (amo)
-      AMO_ADD:  r = wide ? a + b : {32'b0, a[31:0] + b[31:0]};
-      AMO_SMIN: r = a_less_s ? a : b;
-      AMO_SMAX: r = a_less_s ? b : a;
-      AMO_UMIN: r = a_less_u ? a : b;
-      AMO_UMAX: r = a_less_u ? b : a;
-      AMO_AND:  r = a & b;
-      AMO_OR:   r = a | b;
-      AMO_XOR:  r = a ^ b;
-      default:  r = a;
-    endcase
-    return r;
-  endfunction
 
-  always_comb begin
-    for (int unsigned p = 0; p < Pairs; p++) begin
-      logic [63:0] old_pair;
-      logic [63:0] opd_pair;
-      logic [63:0] wide_r;
-      /* verilator lint_off UNUSEDSIGNAL */
-      logic [63:0] low_r;
-      logic [63:0] high_r;
-      /* verilator lint_on UNUSEDSIGNAL */
-      logic [63:0] pick;
-      old_pair = old_i[64*p+:64];
-      opd_pair = operand_i[64*p+:64];
-      wide_r = lane_op(amo_i, 1'b1, old_pair, opd_pair);
-      low_r = lane_op(amo_i, 1'b0, {32'b0, old_pair[31:0]}, {32'b0, opd_pair[31:0]});
-      high_r = lane_op(amo_i, 1'b0, {32'b0, old_pair[63:32]}, {32'b0, opd_pair[63:32]});
-      pick = wide_i ? wide_r : {high_r[31:0], low_r[31:0]};
-      for (int unsigned b = 0; b < 8; b++) begin
-        if (!mask_i[8*p+b]) result_o[64*p+8*b+:8] = old_pair[8*b+:8];
-        else if (!prior_i[8*p+b]) result_o[64*p+8*b+:8] = opd_pair[8*b+:8];
-        else result_o[64*p+8*b+:8] = pick[8*b+:8];
+    // byte merge
+    always_comb begin
+      for (int unsigned b = 0; b < PairBytes; b++) begin
+        if (!mask_i[PairBytes*p+b]) merged[8*b+:8] = old_pair[8*b+:8];
+        else if (!prior_i[PairBytes*p+b]) merged[8*b+:8] = operand_pair[8*b+:8];
+        else merged[8*b+:8] = pick[8*b+:8];
       end
     end
+
+    assign result_o[PairBits*p+:PairBits] = merged;
   end
 
   `AL1_ASSERT_INIT(WholePairs, Bytes % 8 == 0)
