@@ -339,9 +339,6 @@ module al1_store_path
       bytes_q[free_slot]  <= c_op_i.mask;
       waves_q[free_slot]  <= wave_onehot;
       phases_q[free_slot] <= phase;
-      for (int unsigned b = 0; b < LineBytes; b++) begin
-        data_q[free_slot][8*b+:8] <= c_op_i.mask[b] ? c_data_i[8*b+:8] : 8'h00;
-      end
     end
     if (store_merge) begin
       bytes_q[hit_slot] <= bytes_q[hit_slot] | c_op_i.mask;
@@ -349,13 +346,26 @@ module al1_store_path
         waves_q[hit_slot]  <= waves_q[hit_slot] | wave_onehot;
         phases_q[hit_slot] <= (phases_q[hit_slot] & ~wave_onehot) | (phase & wave_onehot);
       end
-      for (int unsigned b = 0; b < LineBytes; b++) begin
-        if (c_store && c_op_i.mask[b]) data_q[hit_slot][8*b+:8] <= c_data_i[8*b+:8];
-      end
     end
-    if (e_amo_valid_i) begin
+  end
+
+  // Each entry's data is written in a block of its own with constant indices. Indexing the
+  // entry by slot for every byte gives the synthesis front end a copy of all entries per byte,
+  // which its process passes take minutes to reduce.
+  for (genvar i = 0; i < WcEntries; i++) begin : g_data
+    logic open_entry;
+    logic merge_entry;
+    logic amo_entry;
+
+    assign open_entry  = store_open && free_slot == EntryW'(i);
+    assign merge_entry = store_merge && c_store && hit_slot == EntryW'(i);
+    assign amo_entry   = e_amo_valid_i && through_head == EntryW'(i);
+
+    always_ff @(posedge clk_i) begin
       for (int unsigned b = 0; b < LineBytes; b++) begin
-        if (e_amo_mask_i[b]) data_q[through_head][8*b+:8] <= e_amo_data_i[8*b+:8];
+        if (open_entry) data_q[i][8*b+:8] <= c_op_i.mask[b] ? c_data_i[8*b+:8] : 8'h00;
+        if (merge_entry && c_op_i.mask[b]) data_q[i][8*b+:8] <= c_data_i[8*b+:8];
+        if (amo_entry && e_amo_mask_i[b]) data_q[i][8*b+:8] <= e_amo_data_i[8*b+:8];
       end
     end
   end
