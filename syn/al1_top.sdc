@@ -6,12 +6,43 @@ set io_min_delay 44
 
 create_clock -name clk_i -period $clk_period [get_ports clk_i]
 
+# Clock insertion delay of each unit in ps, keyed by the unit and its parameter overrides. The
+# registers that launch a unit's inputs and capture its outputs hang on the same clock tree as
+# its own, so the ports are timed against a virtual clock with that delay as source latency.
+# Each figure is the shortest clock arrival at the unit's register and macro clock pins at the
+# slow corner, read from its own tree with make pnr PNR_STOP=cts. One figure serves both
+# corners, and the fast corner's tree is about a third shorter, so the shortest arrival is taken
+# rather than the mean to keep fast-corner output hold from being padded for a later edge than
+# any neighbour sees.
+set insertion_delays {
+  al1_tag_pipe 310
+}
+
+set unit [string trim [concat $::env(DESIGN_NAME) \
+  [expr {[info exists ::env(VERILOG_TOP_PARAMS)] ? $::env(VERILOG_TOP_PARAMS) : ""}]]]
+if {[info exists ::env(AL1_BEFORE_PLACEMENT)]} {
+  # The core clock is ideal before placement, so the virtual clock is ideal as well.
+  set io_latency 0
+} elseif {[dict exists $insertion_delays $unit]} {
+  set io_latency [dict get $insertion_delays $unit]
+} elseif {[info exists ::env(AL1_MEASURE_TREE)] || ![info exists ::env(AL1_LAYOUT)]} {
+  # A run that only builds the clock tree to measure it, or a synthesis outside the layout
+  # flow, takes the ports from an ideal clock.
+  set io_latency 0
+} else {
+  error "no clock insertion delay for '$unit', measure it with make pnr PNR_STOP=cts"
+}
+
+create_clock -name clk_io -period $clk_period
+# A virtual clock keeps only source latency once the clock tree is propagated.
+set_clock_latency -source $io_latency [get_clocks clk_io]
+
 # ports
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $io_max_delay -clock clk_i $data_inputs
-set_input_delay -min $io_min_delay -clock clk_i $data_inputs
-set_output_delay -max $io_max_delay -clock clk_i [all_outputs]
-set_output_delay -min $io_min_delay -clock clk_i [all_outputs]
+set_input_delay -max $io_max_delay -clock clk_io $data_inputs
+set_input_delay -min $io_min_delay -clock clk_io $data_inputs
+set_output_delay -max $io_max_delay -clock clk_io [all_outputs]
+set_output_delay -min $io_min_delay -clock clk_io [all_outputs]
 
 # Before placement the reset is one unbuffered net with a load on every control flop, so the
 # timing check after synthesis leaves its recovery and removal paths out. The layout flow
