@@ -153,31 +153,47 @@ synth: check-flow
 # One unit, or al1_top at reduced sizes, through the whole ORFS flow. PNR_UNIT names the top
 # module and PNR_PARAMS overrides its parameters, for example PNR_PARAMS="CmbEntries 4".
 # The run stops after synthesis, with its timing before placement, when the unit is past
-# PNR_MAX_CELLS.
+# PNR_MAX_CELLS. PNR_STOP=cts stops after the clock tree, built without timing repair, and
+# prints the clock insertion delay that the SDC needs for the unit.
 PNR_UNIT ?= al1_epoch_mgr
 PNR_PARAMS ?=
 PNR_JOBS ?= 3
 PNR_MAX_CELLS ?= 40000
+PNR_STOP ?=
 COMBINING_UNITS := al1_top al1_atomic
 PNR_NAME = $(subst $(eval) ,_,$(strip $(PNR_UNIT) $(PNR_PARAMS)))
 PNR_DIR = $(BUILD_DIR)/pnr/$(PNR_NAME)
-ORFS_PNR = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
+PNR_RESULTS = $(PNR_DIR)/results/asap7/$(PNR_UNIT)/base
+PNR_LOGS = $(PNR_DIR)/logs/asap7/$(PNR_UNIT)/base
+ORFS_PNR = AL1_LAYOUT=1 $(if $(filter cts,$(PNR_STOP)),AL1_MEASURE_TREE=1) \
+  $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(abspath $(PNR_DIR)) NUM_CORES=$(PNR_JOBS) AL1_UNIT=$(PNR_UNIT) \
   AL1_PARAMS="$(PNR_PARAMS)"
 
 pnr: check-flow
+	@test -z "$(filter-out cts,$(PNR_STOP))" || { echo "error: PNR_STOP takes only cts" >&2; exit 1; }
 	$(ORFS_PNR) synth
 	@rm -rf $(PNR_DIR)/synth_timing && mkdir -p $(PNR_DIR)/synth_timing
 	AL1_BEFORE_PLACEMENT=1 $(ORFS_PNR) run RUN_SCRIPT=$(abspath syn/report.tcl) \
 	  RUN_LOG_NAME_STEM=al1_timing AL1_REPORT_DIR=$(abspath $(PNR_DIR)/synth_timing)
 	python3 syn/summary.py synth --before-layout --max-cells $(PNR_MAX_CELLS) \
 	  $(if $(filter $(COMBINING_UNITS),$(PNR_UNIT)),--combining) $(PNR_DIR)/synth_timing
+ifeq ($(PNR_STOP),cts)
+	$(ORFS_PNR) cts SKIP_CTS_REPAIR_TIMING=1
+	@rm -rf $(PNR_DIR)/tree && mkdir -p $(PNR_DIR)/tree
+	AL1_TREE_ONLY=1 $(ORFS_PNR) run RUN_SCRIPT=$(abspath syn/layout_report.tcl) \
+	  RUN_LOG_NAME_STEM=al1_tree AL1_REPORT_DIR=$(abspath $(PNR_DIR)/tree)
+	@# the tree was built without repair, so a later run must build it again
+	@rm -f $(PNR_RESULTS)/4_*
+	python3 syn/summary.py layout --tree $(PNR_DIR)/tree
+else
 	$(ORFS_PNR) finish
 	@rm -rf $(PNR_DIR)/layout && mkdir -p $(PNR_DIR)/layout
 	$(ORFS_PNR) run RUN_SCRIPT=$(abspath syn/layout_report.tcl) RUN_LOG_NAME_STEM=al1_layout \
 	  AL1_REPORT_DIR=$(abspath $(PNR_DIR)/layout)
-	python3 syn/summary.py layout \
-	  --route-metrics $(PNR_DIR)/logs/asap7/$(PNR_UNIT)/base/5_2_route.json $(PNR_DIR)/layout
+	python3 syn/summary.py layout --route-metrics $(PNR_LOGS)/5_2_route.json \
+	  --repair-logs $(PNR_LOGS)/4_1_cts.log $(PNR_LOGS)/5_1_grt.log -- $(PNR_DIR)/layout
+endif
 
 # Gate-level checks of the synthesized netlist of the layout run named by PNR_UNIT. gates-reset
 # runs it from unknown state in Icarus with the ASAP7 cell models, and gates adds one top-level
@@ -187,10 +203,11 @@ GATES_TEST ?= smoke
 GATES_KNOWN_al1_epoch_mgr := ctrl_i
 GATES_KNOWN_al1_mshr := cur_epoch_i
 GATES_KNOWN ?= $(GATES_KNOWN_$(PNR_UNIT))
-# Payload outputs may stay unknown after reset. Each one travels under a valid of the same unit
-# or is read from a table at an index input that the check leaves unknown.
+# Payload outputs may stay unknown after reset. Each one travels under a valid of the same unit,
+# copies a payload input, or is read from a table at an index input that the check leaves unknown.
 GATES_PAYLOAD_al1_epoch_mgr := acq_cpl_o
 GATES_PAYLOAD_al1_mshr := a_fill_line_o err_line_o c_fill_epoch_o c_fill_slot_o c_push_o
+GATES_PAYLOAD_al1_tag_pipe := a_fill_index_o a_ret_wave_o a_ret_lanes_o a_rel_wave_o c_data_o
 GATES_PAYLOAD_al1_link := wd_index_o wd_src_o wd_done_index_o sent_tag_o sent_entry_o fill_o \
   d_rsp_data_o link_req_o link_wd_data_o link_wd_mask_o link_wd_last_o
 GATES_PAYLOAD ?= $(GATES_PAYLOAD_$(PNR_UNIT))
@@ -199,7 +216,8 @@ GATES_NETLIST ?= $(PNR_DIR)/results/asap7/$(PNR_UNIT)/base/1_2_yosys.v
 
 gates-reset: check-flow
 	python3 dv/gates/gates.py reset --netlist $(GATES_NETLIST) --top $(PNR_UNIT) \
-	  --out $(GATES_DIR)/reset --known $(GATES_KNOWN) --payload $(GATES_PAYLOAD)
+	  --out $(GATES_DIR)/reset --known $(GATES_KNOWN) --payload $(GATES_PAYLOAD) \
+	  --macro-models $(MACRO_MODELS)
 
 gates: gates-reset
 	@test -z "$(PNR_PARAMS)" || { echo "error: the top-level test takes a unit laid out at the large build's sizes" >&2; exit 1; }

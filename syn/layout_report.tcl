@@ -1,4 +1,31 @@
 source $::env(SCRIPTS_DIR)/load.tcl
+set out $::env(AL1_REPORT_DIR)
+
+# clock insertion delay at the register and macro clock pins, and the virtual clock's figure
+proc report_tree {out sdc} {
+  foreach corner $::env(CORNERS) {
+    report_clock_latency -clock [get_clocks clk_i] -scene $corner -digits 1 \
+      > $out/[string tolower $corner]_latency.rpt
+  }
+  set file [open $sdc]
+  set text [read $file]
+  close $file
+  if {![regexp {set_clock_latency -source\s+(-?[0-9.]+)\s+\[get_clocks \{?clk_io\}?\]} $text -> latency]} {
+    error "$sdc sets no source latency of clk_io"
+  }
+  set file [open $out/io_latency.rpt w]
+  puts $file "io_latency [format %.1f $latency]"
+  close $file
+}
+
+if {[info exists ::env(AL1_TREE_ONLY)]} {
+  load_design 4_1_cts.odb 4_cts.sdc
+  set_propagated_clock [all_clocks]
+  estimate_parasitics -placement
+  report_tree $out $::env(RESULTS_DIR)/4_cts.sdc
+  exit
+}
+
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
 
@@ -7,8 +34,8 @@ if {![file exists $spef]} {
   error "$spef not found, so the routed parasitics cannot be read"
 }
 read_spef $spef
+report_tree $out $::env(RESULTS_DIR)/6_final.sdc
 
-set out $::env(AL1_REPORT_DIR)
 set block [ord::get_db_block]
 
 # cell and macro counts and area, fill and tap cells left out

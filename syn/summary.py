@@ -24,6 +24,14 @@ LAYOUT_FIELDS = [
     "hold_failing_endpoints",
 ]
 DRC_METRIC = "detailedroute__route__drc_errors"
+# messages of OpenROAD's hold repair when it gives up
+REPAIR_STOPS = [
+    "Max buffer count reached",
+    "Unable to repair all hold violations",
+    "Unable to repair all hold checks within margin",
+]
+# largest difference between the SDC's insertion delay and that of the unit's own tree
+LATENCY_TOLERANCE = 0.10
 
 
 def fail(message):
@@ -105,8 +113,30 @@ def synth(args):
     return 0
 
 
+def insertion_delay(path):
+    text = read(path)
+    block = re.search(r"^rise -> rise\n(.*?)^\s*(-?\d+\.\d+)\s+(-?\d+\.\d+)\s+latency$", text, re.M | re.S)
+    if not block:
+        fail(f"{path}: no rise latency of clk_i")
+    return float(block[2]), float(block[3])
+
+
+def tree(folder):
+    print("clock tree before timing repair, clock clk_i, times in ps")
+    for corner in ("wc", "bc"):
+        low, high = insertion_delay(folder / f"{corner}_latency.rpt")
+        print(f"{corner.upper()} insertion delay       {low:>8.1f} to {high:.1f}")
+    low, _ = insertion_delay(folder / "wc_latency.rpt")
+    print(f"{'figure for the SDC':<24}{int(low):>10}")
+    return 0
+
+
 def layout(args):
     folder = args.folder
+    if args.tree:
+        return tree(folder)
+    if args.route_metrics is None or not args.repair_logs:
+        fail("a layout summary needs --route-metrics and --repair-logs")
     values = fields(folder / "layout.rpt", LAYOUT_FIELDS)
     metrics = json.loads(read(args.route_metrics))
     if DRC_METRIC not in metrics:
@@ -116,6 +146,12 @@ def layout(args):
         for check in ("setup", "hold"):
             paths(folder / f"{corner}_{check}_paths.rpt")
     unconstrained = read(folder / "unconstrained.rpt")
+    repair_stops = []
+    for log in args.repair_logs:
+        text = read(log)
+        repair_stops += [f"{log.name}: {stop}" for stop in REPAIR_STOPS if stop in text]
+    io_latency = fields(folder / "io_latency.rpt", ["io_latency"])["io_latency"]
+    low, high = insertion_delay(folder / "wc_latency.rpt")
 
     print("after detailed routing, clock clk_i, times in ps")
     for name in ("cells", "macros"):
@@ -129,6 +165,10 @@ def layout(args):
         row(label, values[name])
     for name in LAYOUT_FIELDS[13:]:
         print(f"{name.replace('_', ' '):<24}{int(values[name]):>10}")
+    row("port clock latency", io_latency)
+    print(f"{'WC insertion delay':<24}{low:>10.1f} to {high:.1f}")
+    for stop in repair_stops:
+        print(f"repair stopped          {stop}")
 
     errors = []
     if values["unrouted_nets"] > 0:
@@ -140,6 +180,15 @@ def layout(args):
             errors.append(f"negative {name.replace('_', ' ')}")
     if unconstrained.strip():
         errors.append("unconstrained endpoints")
+    if repair_stops:
+        errors.append("timing repair stopped at its limit")
+    if io_latency <= 0:
+        errors.append("ports timed without the clock insertion delay")
+    elif abs(low - io_latency) > LATENCY_TOLERANCE * io_latency:
+        errors.append(
+            f"shortest WC insertion delay of the tree ({low:.1f} ps) is more than "
+            f"{LATENCY_TOLERANCE:.0%} away from the SDC's {io_latency:.1f} ps"
+        )
     for message in errors:
         print(f"error: {message}", file=sys.stderr)
     return 2 if errors else 0
@@ -154,7 +203,9 @@ def main():
     before.add_argument("--combining", action="store_true")
     before.add_argument("folder", type=Path)
     after = stages.add_parser("layout")
-    after.add_argument("--route-metrics", type=Path, required=True)
+    after.add_argument("--tree", action="store_true")
+    after.add_argument("--route-metrics", type=Path)
+    after.add_argument("--repair-logs", type=Path, nargs="+")
     after.add_argument("folder", type=Path)
     args = parser.parse_args()
 
