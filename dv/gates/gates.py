@@ -122,8 +122,9 @@ def reset_check(args):
 
 
 # Netlist for Verilator. Yosys maps every cell to its liberty function, because Verilator does
-# not run the sequential UDPs of the cell models. The parameters of the RTL module are declared
-# again so that al1_top can instantiate the netlist in place of the unit.
+# not run the sequential UDPs of the cell models. The netlist sits under a copy of the unit's own
+# module header, so that al1_top passes its parameters as before and the testbench can read the
+# typed fields of the unit's ports.
 def sim_netlist(args):
     platform = flow_home()
     out = args.out
@@ -142,19 +143,21 @@ def sim_netlist(args):
     ]
     run(["yosys", "-q", "-p", "; ".join(script)], out / "yosys.log")
 
-    rtl = (ROOT / "rtl" / f"{args.top}.sv").read_text()
-    header = re.search(rf"module {args.top}(.*?)\)\s*\(", rtl, re.S)
-    if not header:
-        fail(f"no parameter list in rtl/{args.top}.sv")
-    parameters = re.findall(r"parameter\s+int\s+unsigned\s+(\w+)\s*=\s*([^,\n]+)", header[1])
     text = (out / "netlist.v").read_text()
-    declarations = "".join(f"  parameter int unsigned {name} = {value};\n"
-                           for name, value in parameters)
-    text, count = re.subn(rf"^(module {args.top}\(.*?\);\n)", rf"\g<1>{declarations}", text,
-                          count=1, flags=re.S | re.M)
+    text, count = re.subn(rf"^module {args.top}\(", f"module {args.top}_gates(", text, count=1,
+                          flags=re.M)
     if count != 1:
         fail(f"no module {args.top} in the mapped netlist")
     (out / "netlist.v").write_text(text)
+    rtl = (ROOT / "rtl" / f"{args.top}.sv").read_text()
+    header = re.search(rf"^module {args.top}\b.*?^\);", rtl, re.S | re.M)
+    if not header:
+        fail(f"no module header in rtl/{args.top}.sv")
+    connections = ",\n".join(
+        f"      .{name}({name})" for name, _, _ in ports(out / "netlist.v", f"{args.top}_gates")
+    )
+    wrapper = f"\n{header[0]}\n\n  {args.top}_gates u_gates (\n{connections}\n  );\n\nendmodule\n"
+    (out / "netlist.v").write_text(text + wrapper)
 
     # file list of the large build with the netlist in place of the unit and without the cover
     # points, which read signals inside the units
