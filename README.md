@@ -169,18 +169,48 @@ time.
 
 ### Layout
 
-| Unit | Parameters | Cells | Cell area | Nets routed | Router DRC | WC setup / hold | BC setup / hold | Measured by |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `al1_epoch_mgr` | large build | 4,921 | 601.7 um2 | all | 0 | +615.8 / +5.4 ps | +1,011.6 / +17.4 ps | `make pnr PNR_UNIT=al1_epoch_mgr` |
-| `al1_mshr` | small build (`Mshrs 16 Waves 8 EpochW 6`) | 7,785 | 1,034.9 um2 | all | 0 | +464.5 / +13.1 ps | +936.9 / +18.1 ps | `make pnr PNR_UNIT=al1_mshr PNR_PARAMS="Mshrs 16 Waves 8 EpochW 6"` |
+Each unit is laid out on its own by `make pnr` from one configuration (`syn/config.mk`) and one
+SDC (`syn/al1_top.sdc`), with the core clock `clk_i` at 2,222 ps. The registers that drive a
+unit's inputs and take its outputs hang on the same clock tree as its own, so the ports are timed
+against a virtual clock `clk_io` of the same period whose source latency is the unit's clock
+insertion delay, with 444 ps maximum and 44 ps minimum external delays on every port. The figure
+of a unit is the shortest clock arrival at its register and macro clock pins at the slow corner,
+read from its own tree by `make pnr PNR_UNIT=<unit> PNR_STOP=cts`, which builds the tree without
+timing repair and prints the figure. One figure serves both corners, and the fast corner's tree
+is about a third shorter, so the shortest arrival is used rather than the mean. Before placement
+the virtual clock is ideal, like the core clock.
 
-Cells and area leave out fill and tap cells. The runs took 47 and 54 minutes. The MSHR file is
-laid out at the small build's sizes because at the large build's it is 27,681 cells, which would
-take several hours to route here. On the synthesized netlist of each run, `make gates-reset` left
-reset with every checked output known (9 of the epoch manager, 7 of the MSHR file besides the
-payload outputs that the Makefile lists). `make gates PNR_UNIT=al1_epoch_mgr` passed the
-top-level test `smoke` of the large build with the netlist in place of the unit. `make gates`
-takes only a unit laid out at the large build's sizes, so it was not run on the MSHR file.
+A layout run fails when the unit has no figure in the SDC, when the shortest slow-corner arrival
+of its own tree is more than 10% away from the figure, when the CTS or global route log shows
+that timing repair stopped at its buffer limit or left hold checks unrepaired, or on any net left
+unrouted, router DRC violation or negative slack.
+
+| Unit | Parameters | Port clock latency | Cells | Cell area | Nets routed | Router DRC | WC setup / hold | BC setup / hold | Measured by |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `al1_tag_pipe` | large build | 310 ps | 16,702, 8 macros | not routed | not routed | not routed | not routed | not routed | `make pnr PNR_UNIT=al1_tag_pipe` |
+| `al1_epoch_mgr` | large build | ideal clock | 4,921 | 601.7 um2 | all | 0 | +615.8 / +5.4 ps | +1,011.6 / +17.4 ps | `make pnr PNR_UNIT=al1_epoch_mgr` |
+| `al1_mshr` | small build (`Mshrs 16 Waves 8 EpochW 6`) | ideal clock | 7,785 | 1,034.9 um2 | all | 0 | +464.5 / +13.1 ps | +936.9 / +18.1 ps | `make pnr PNR_UNIT=al1_mshr PNR_PARAMS="Mshrs 16 Waves 8 EpochW 6"` |
+
+Cells and area leave out fill and tap cells. The epoch manager and the MSHR file were routed with
+an earlier SDC that took the port delays from the ideal clock, and have no figure in the present
+one, so neither has been laid out with it.
+
+The tag pipe's tree, before timing repair, reaches its clock pins in 310.5 to 364.4 ps at the slow
+corner and 202.1 to 260.4 ps at the fast corner. On that tree, with the ports timed from the ideal
+clock, 2,046 endpoints failed hold at the slow corner (worst -303.8 ps). At 310 ps no endpoint
+failed hold at either corner, and at the slow-corner mean of 337 ps, 1,211 outputs failed hold at
+the fast corner (worst -24.5 ps). In the layout run, hold repair after clock tree synthesis fixed
+8 endpoints with 9 buffers, and after global routing 1,415 output endpoints (worst -32.5 ps) with
+151 buffers, and neither stopped at its limit. Detailed routing of that run was stopped twice by
+the kernel for memory while other large jobs ran on the machine, and had not finished when these
+figures were written.
+
+On the synthesized netlist of the tag pipe, `make gates-reset` left reset with all 21 checked
+outputs known, besides the payload outputs that the Makefile lists, and `make gates
+PNR_UNIT=al1_tag_pipe` passed the top-level test `smoke` of the large build with the netlist in
+place of the unit. For the earlier runs, `make gates-reset` left reset with every checked output
+known (9 of the epoch manager, 7 of the MSHR file), and `make gates PNR_UNIT=al1_epoch_mgr` passed
+`smoke`. `make gates` takes only a unit laid out at the large build's sizes.
 
 ### Mutants
 
