@@ -124,8 +124,12 @@ one-line staging register, from which the remaining beats are sent, and the entr
 
 Every legal front atomic reserves one entry at A and gives the reservation back at its C. The
 reservation is available when the free entries, plus the one given back by the atomic at C in the
-same cycle unless that atomic opens an entry, exceed the reserved ones. Merges into one open entry
-therefore need no free entry beyond the reservations of the atomics in flight.
+same cycle unless that atomic would open an entry, exceed the reserved ones. Merges into one open
+entry therefore need no free entry beyond the reservations of the atomics in flight. Whether the
+atomic at C would open an entry is judged as if it did not run in place, because the in-place
+decision comes from the tag lookup at C and would put the tag compare and the wave's epoch on the
+arbiter's path at A. A workgroup atomic that runs in place can thus hold back an atomic at A for
+one cycle when a single entry is left.
 
 Accumulation timing
 ~~~~~~~~~~~~~~~~~~~

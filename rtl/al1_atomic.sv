@@ -84,20 +84,20 @@ module al1_atomic
   } cmb_state_e;
 
   // entries
-  cmb_state_e                  state_q       [CmbEntries];
-  cmb_state_e                  state_d       [CmbEntries];
-  line_addr_t                  line_q        [CmbEntries];
-  amo_e                        amo_q         [CmbEntries];
-  logic                        wide_q        [CmbEntries];
-  byte_mask_t                  bytes_q       [CmbEntries];
+  cmb_state_e                  state_q             [CmbEntries];
+  cmb_state_e                  state_d             [CmbEntries];
+  line_addr_t                  line_q              [CmbEntries];
+  amo_e                        amo_q               [CmbEntries];
+  logic                        wide_q              [CmbEntries];
+  byte_mask_t                  bytes_q             [CmbEntries];
   // packed, so synthesis keeps the entries as flops and does not infer a memory past the flow's
   // 4,096-bit limit
   line_data_t [CmbEntries-1:0] data_q;
-  logic       [     Waves-1:0] waves_q       [CmbEntries];
-  logic       [     Waves-1:0] phases_q      [CmbEntries];
-  ret_idx_t                    slot_q        [CmbEntries];
-  logic       [      AgeW-1:0] age_q         [CmbEntries];
-  logic       [CmbEntries-1:0] older_q       [CmbEntries];
+  logic       [     Waves-1:0] waves_q             [CmbEntries];
+  logic       [     Waves-1:0] phases_q            [CmbEntries];
+  ret_idx_t                    slot_q              [CmbEntries];
+  logic       [      AgeW-1:0] age_q               [CmbEntries];
+  logic       [CmbEntries-1:0] older_q             [CmbEntries];
   logic       [    CountW-1:0] reserved_q;
   logic       [ InFlightW-1:0] drains_q;
   logic       [CmbEntries-1:0] match_q;
@@ -108,8 +108,8 @@ module al1_atomic
   logic                        wd_first;
 
   // returning atomics by write tag
-  line_addr_t                  tag_line_q    [ WriteTags];
-  ret_idx_t                    tag_slot_q    [ WriteTags];
+  line_addr_t                  tag_line_q          [ WriteTags];
+  ret_idx_t                    tag_slot_q          [ WriteTags];
 
   // entry views
   logic       [CmbEntries-1:0] is_free;
@@ -141,6 +141,7 @@ module al1_atomic
   logic                        hit_fits;
   logic                        merge;
   logic                        open_new;
+  logic                        open_unless_inplace;
   logic                        push_hit;
   logic                        push_drain;
   logic       [    EntryW-1:0] push_slot;
@@ -203,8 +204,10 @@ module al1_atomic
 
   // The op at C gives its reservation back in this cycle, so a merge leaves room for the next
   // atomic at once. Without it, merges into one entry stall while the other entries are pushed.
+  // The entry it may open is counted as if it did not run in place, because the in-place
+  // decision comes from the tag lookup at C and is too late for the arbiter at A.
   assign avail_o = (CountW + 1)'(free_count) + (CountW + 1)'(c_atomic) >
-      (CountW + 1)'(reserved_q) + (CountW + 1)'(open_new);
+      (CountW + 1)'(reserved_q) + (CountW + 1)'(open_unless_inplace);
 
   // Close the oldest open entry only while nothing else is on its way out, because a closed or
   // pushed entry frees a place without giving up more combining.
@@ -236,6 +239,7 @@ module al1_atomic
 
     merge = c_reduce && hit_any && hit_fits;
     open_new = (c_reduce && !(hit_any && hit_fits)) || c_remote;
+    open_unless_inplace = c_atomic && (c_op_i.amo_return || !(hit_any && hit_fits));
     push_hit = hit_any && (c_other || c_remote || (c_reduce && !hit_fits));
     push_drain = c_drain && |is_closed;
     push_slot = push_drain ? oldest_closed : hit_slot;
@@ -499,6 +503,7 @@ module al1_atomic
   `AL1_ASSERT_NEVER(OneUnpushedPerLine, line_dup)
   `AL1_ASSERT_NEVER(LineHitNotUnique, c_legal && !$onehot0(line_hit))
   `AL1_ASSERT_NEVER(OpenWithoutFree, open_new && !(|is_free))
+  `AL1_ASSERT_NEVER(OpenBeyondEstimate, open_new && !open_unless_inplace)
   `AL1_ASSERT_NEVER(ReservedBeyondFree, reserved_q > free_count)
   `AL1_ASSERT_NEVER(TakeWithoutAvail, a_take_i && !avail_o)
   `AL1_ASSERT_NEVER(AtomicWithoutReserve, c_atomic && reserved_q == '0)
