@@ -30,7 +30,7 @@ proc domain {name} {
   return $::design
 }
 
-# cell, area and macro counts
+# cell, area, macro and flop counts
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set domains [concat [dict keys $units] [list $design]]
@@ -38,6 +38,7 @@ foreach name $domains {
   dict set cells $name 0
   dict set area $name 0.0
   dict set macros $name 0
+  dict set flops $name 0
   dict set macro_names $name {}
 }
 foreach inst [$block getInsts] {
@@ -48,6 +49,8 @@ foreach inst [$block getInsts] {
   if {[$master isBlock]} {
     dict incr macros $name
     dict lappend macro_names $name [$inst getName]
+  } elseif {[$master isSequential]} {
+    dict incr flops $name
   }
 }
 set total_cells 0
@@ -71,7 +74,8 @@ if {[dict size $units] > 0} {
     if {[dict get $cells $name] == 0 && $name ne $design} {
       error "no cells found in unit $name ($module)"
     }
-    puts $file [format "unit %s %s %d %.1f %d" $name $module [dict get $cells $name] [dict get $area $name] [dict get $macros $name]]
+    puts $file [format "unit %s %s %d %.1f %d %d" $name $module [dict get $cells $name] \
+      [dict get $area $name] [dict get $macros $name] [dict get $flops $name]]
   }
   close $file
 }

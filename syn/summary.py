@@ -83,7 +83,7 @@ def row(name, value, digits=1):
 PATH_LINE = re.compile(
     r"(worst|unit:\S+|crossing|combining) (-?\d+\.\d) (\d+) (\S+) (\S+) (\S+) (\S+) (\S+) (\S+)"
 )
-UNIT_LINE = re.compile(r"unit (\S+) (\S+) (\d+) (\d+\.\d) (\d+)")
+UNIT_LINE = re.compile(r"unit (\S+) (\S+) (\d+) (\d+\.\d) (\d+) (\d+)")
 
 
 def path_lines(path):
@@ -135,8 +135,8 @@ def unit_table(folder, counts, lines):
         match = UNIT_LINE.fullmatch(line.strip())
         if not match:
             fail(f"{path}: unexpected line '{line}'")
-        name, module, cells, area, macros = match.groups()
-        units.append((name, module, int(cells), float(area), int(macros)))
+        name, module, cells, area, macros, flops = match.groups()
+        units.append((name, module, int(cells), float(area), int(macros), int(flops)))
     if len(units) < 2:
         fail(f"{path}: no units")
     for name, total in (("cells", sum(unit[2] for unit in units)), ("macros", sum(unit[4] for unit in units))):
@@ -146,15 +146,16 @@ def unit_table(folder, counts, lines):
         fail(f"{path}: area of the units does not add up to {counts['area']}")
 
     # the last line is the design's own cells, which may have no endpoint besides its outputs
-    print(f"{'unit':<16}{'module':<16}{'cells':>10}{'area (um2)':>12}{'macros':>8}{'worst slack':>13}")
-    for index, (name, module, cells, area, macros) in enumerate(units):
+    print(f"{'unit':<16}{'module':<16}{'cells':>10}{'flops':>8}{'area (um2)':>12}{'macros':>8}{'worst slack':>13}")
+    for index, (name, module, cells, area, macros, flops) in enumerate(units):
         ending = [line for line in lines if line["section"] == f"unit:{name}"]
         if not ending and index < len(units) - 1:
             fail(f"{folder / 'paths.rpt'}: no path ending in unit {name}")
         slack = f"{ending[0]['slack']:.1f}" if ending else "-"
         label = name if index < len(units) - 1 else "(top level)"
-        print(f"{label:<16}{module:<16}{cells:>10}{area:>12.1f}{macros:>8}{slack:>13}")
-    print(f"{'total':<32}{int(counts['cells']):>10}{counts['area']:>12.1f}{int(counts['macros']):>8}")
+        print(f"{label:<16}{module:<16}{cells:>10}{flops:>8}{area:>12.1f}{macros:>8}{slack:>13}")
+    flops = sum(unit[5] for unit in units)
+    print(f"{'total':<32}{int(counts['cells']):>10}{flops:>8}{counts['area']:>12.1f}{int(counts['macros']):>8}")
     for name in ("unit_paths.rpt", "crossing_paths.rpt"):
         paths(folder / name)
 
