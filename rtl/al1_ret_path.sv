@@ -49,7 +49,12 @@ module al1_ret_path
   typedef logic [ListW-1:0] list_t;
   typedef logic [RefW-1:0] refs_t;
 
-  localparam int unsigned ViewW = SlotW + EntryW + 1 + WaveW + LineWords + 1;
+  typedef struct packed {
+    wave_t      wave;
+    lane_mask_t lanes;
+  } entry_word_t;
+
+  localparam int unsigned ViewW = SlotW + EntryW + 1 + 1;
 
   localparam int unsigned TreeSize = 1 << RetIdxW;
 
@@ -83,8 +88,6 @@ module al1_ret_path
   logic [RetEntries-1:0] entry_has_next_q;
   entry_t entry_next_q[RetEntries];
   slot_t entry_slot_q[RetEntries];
-  wave_t entry_wave_q[RetEntries];
-  lane_mask_t entry_lanes_q[RetEntries];
 
   // slots
   logic [RetSlots-1:0] slot_free_q;
@@ -112,6 +115,7 @@ module al1_ret_path
   wave_t app_wave_q;
   lane_mask_t app_lanes_q;
   logic [RetEntries-1:0] app_onehot_q;
+  entry_word_t app_word;
   list_t app_list;
   entry_t app_tail;
   logic app_first;
@@ -140,8 +144,6 @@ module al1_ret_path
   slot_t chosen_slot;
   entry_t chosen_next;
   logic chosen_has_next;
-  wave_t chosen_wave;
-  lane_mask_t chosen_lanes;
   logic chosen_error;
   logic chosen_links;
 
@@ -151,9 +153,8 @@ module al1_ret_path
   slot_t i_slot_q;
   entry_t i_next_q;
   logic i_has_next_q;
-  list_t i_list_q;
-  wave_t i_wave_q;
-  lane_mask_t i_lanes_q;
+  entry_word_t i_word;
+  list_t i_list;
   logic i_error_q;
   logic [RetEntries-1:0] i_onehot_q;
   logic [RetEntries-1:0] i_next_onehot_q;
@@ -234,7 +235,7 @@ module al1_ret_path
   // append to the wave list; a list whose last entry is popped in this cycle counts as empty
   assign app_list = list_of(app_wave_q);
   assign app_tail = list_tail_q[app_list];
-  assign app_first = !list_busy_q[app_list] || (fire && i_list_q == app_list && !i_has_next_q);
+  assign app_first = !list_busy_q[app_list] || (fire && i_list == app_list && !i_has_next_q);
   assign app_links = app_valid_q && !app_first;
 
   // merge of a secondary miss
@@ -260,12 +261,7 @@ module al1_ret_path
 
   for (genvar e = 0; e < RetEntries; e++) begin : g_entry_view
     assign entry_view[e] = {
-      entry_slot_q[e],
-      entry_next_q[e],
-      entry_has_next_q[e],
-      entry_wave_q[e],
-      entry_lanes_q[e],
-      entry_error_q[e]
+      entry_slot_q[e], entry_next_q[e], entry_has_next_q[e], entry_error_q[e]
     };
   end
 
@@ -279,8 +275,7 @@ module al1_ret_path
     assign chosen_view[b] = |(chosen_onehot & column);
   end
 
-  assign {chosen_slot, chosen_next, chosen_has_next, chosen_wave, chosen_lanes, chosen_error} =
-      chosen_view;
+  assign {chosen_slot, chosen_next, chosen_has_next, chosen_error} = chosen_view;
 
   // an append in this cycle links a new entry behind the chosen one
   assign chosen_links = app_links && app_tail == chosen_entry;
@@ -339,14 +334,31 @@ module al1_ret_path
       i_entry_q <= chosen_entry;
       i_slot_q  <= chosen_slot;
       i_next_q  <= chosen_links ? app_entry_q : chosen_next;
-      i_list_q  <= list_of(chosen_wave);
-      i_wave_q  <= chosen_wave;
-      i_lanes_q <= chosen_lanes;
       i_error_q <= chosen_error;
     end else if (i_valid_q && app_links && app_tail == i_entry_q) begin
       i_next_q <= app_entry_q;
     end
   end
+
+  // The lane masks and waves of the entries are read with the choice, and the RAM output takes
+  // the place of issue registers. It holds while the issue stage waits.
+  assign app_word.wave  = app_wave_q;
+  assign app_word.lanes = app_lanes_q;
+
+  al1_ram_1r1w #(
+      .Depth(RetEntries),
+      .Width($bits(entry_word_t))
+  ) u_entries (
+      .clk_i,
+      .re_i   (i_load),
+      .raddr_i(chosen_entry),
+      .rdata_o(i_word),
+      .we_i   (app_valid_q),
+      .waddr_i(app_entry_q),
+      .wdata_i(app_word)
+  );
+
+  assign i_list = list_of(i_word.wave);
 
   // slot references dropped by the pop
   always_comb begin
@@ -416,9 +428,7 @@ module al1_ret_path
         entry_error_q[e] <= merge_error;
       end
       if (app_valid_q && app_onehot_q[e]) begin
-        entry_slot_q[e]  <= app_slot_q;
-        entry_wave_q[e]  <= app_wave_q;
-        entry_lanes_q[e] <= app_lanes_q;
+        entry_slot_q[e] <= app_slot_q;
       end
       if (app_links && app_tail == entry_t'(e)) begin
         entry_next_q[e] <= app_entry_q;
@@ -432,7 +442,7 @@ module al1_ret_path
       list_busy_q <= '0;
     end else begin
       for (int unsigned l = 0; l < Lists; l++) begin
-        if (fire && i_list_q == list_t'(l) && !i_has_next_q) begin
+        if (fire && i_list == list_t'(l) && !i_has_next_q) begin
           list_busy_q[l] <= 1'b0;
         end
         if (app_valid_q && app_list == list_t'(l)) begin
@@ -517,8 +527,8 @@ module al1_ret_path
 
   always_ff @(posedge clk_i) begin
     if (fire) begin
-      r_wave_q  <= i_wave_q;
-      r_lanes_q <= i_lanes_q;
+      r_wave_q  <= i_word.wave;
+      r_lanes_q <= i_word.lanes;
       r_error_q <= i_error_q;
     end
   end
@@ -607,8 +617,6 @@ module al1_ret_path
   `AL1_ASSERT(IssueOnehot, i_valid_q |-> i_onehot_q == entry_onehot(i_entry_q))
   `AL1_ASSERT(IssueIdle, !i_valid_q |-> i_onehot_q == '0 && i_next_onehot_q == '0)
   `AL1_ASSERT(IssueSlot, i_valid_q |-> i_slot_q == entry_slot_q[i_entry_q])
-  `AL1_ASSERT(IssueWave, i_valid_q |-> i_wave_q == entry_wave_q[i_entry_q])
-  `AL1_ASSERT(IssueList, i_valid_q |-> i_list_q == list_of(i_wave_q))
   `AL1_ASSERT(IssueHasNext, i_valid_q |-> i_has_next_q == entry_has_next_q[i_entry_q])
   `AL1_ASSERT(IssueNext, i_valid_q && i_has_next_q |-> i_next_q == entry_next_q[i_entry_q])
   `AL1_ASSERT(IssueNextOnehot, i_valid_q && i_has_next_q |-> $onehot(i_next_onehot_q))
@@ -636,7 +644,9 @@ module al1_ret_path
   `AL1_ASSERT(AppendOnehot, app_valid_q |-> app_onehot_q == entry_onehot(app_entry_q))
   `AL1_ASSERT(TailIsLive, app_valid_q && list_busy_q[app_list] |-> entry_live_q[app_tail])
   `AL1_ASSERT(TailIsLast, app_valid_q && list_busy_q[app_list] |-> !entry_has_next_q[app_tail])
-  `AL1_ASSERT(TailWave, app_links |-> list_of(entry_wave_q[app_tail]) == app_list)
+
+  // entry RAM access
+  `AL1_ASSERT_NEVER(EntryReadWhileWritten, i_load && app_valid_q && chosen_entry == app_entry_q)
 
 `ifndef SYNTHESIS
   // take order of each list, checked again at the pop
@@ -657,7 +667,7 @@ module al1_ret_path
       end
     end else begin
       if (a_take_i) order_taken_q[take_list] <= order_taken_q[take_list] + 1'b1;
-      if (fire) order_left_q[i_list_q] <= order_left_q[i_list_q] + 1'b1;
+      if (fire) order_left_q[i_list] <= order_left_q[i_list] + 1'b1;
     end
   end
 
@@ -691,7 +701,16 @@ module al1_ret_path
     end
   end
 
-  `AL1_ASSERT(PopInTakeOrder, fire |-> entry_order_q[i_entry_q] == order_left_q[i_list_q])
+  // copy of the entry RAM, to check the word the issue stage reads
+  entry_word_t entry_word_copy_q[RetEntries];
+
+  always_ff @(posedge clk_i) begin
+    if (app_valid_q) entry_word_copy_q[app_entry_q] <= app_word;
+  end
+
+  `AL1_ASSERT(IssueWord, i_valid_q |-> i_word == entry_word_copy_q[i_entry_q])
+  `AL1_ASSERT(TailWave, app_links |-> list_of(entry_word_copy_q[app_tail].wave) == app_list)
+  `AL1_ASSERT(PopInTakeOrder, fire |-> entry_order_q[i_entry_q] == order_left_q[i_list])
   `AL1_ASSERT(SlotRefsCountWaiters, slot_refs_wrong == '0)
   `AL1_ASSERT(SlotFreeWithoutWaiters, slot_free_wrong == '0)
   `AL1_ASSERT(EntryFreeWhenNotLive, entry_free_q == ~(entry_live_q | entry_pending))

@@ -145,7 +145,7 @@ module ret_path_harness
 
   assign pop = u_ret.fire;
   assign pop_entry = entry_t'(u_ret.i_entry_q);
-  assign pop_list = list_t'(u_ret.i_list_q);
+  assign pop_list = list_t'(u_ret.i_list);
   assign merge_entry = entry_t'(c_op.ret_entry);
   assign take_list = list_t'(a_wave);
   assign leave = rsp_valid && rsp_ready;
@@ -192,6 +192,15 @@ module ret_path_harness
     take_entry_q <= entry_t'(a_entry);
     take_slot_q  <= slot_t'(a_slot);
     take_list_q  <= take_list;
+  end
+
+  // lane masks and waves, as held in the entry RAM
+  wave_t stored_wave[RetEntries];
+  lane_mask_t stored_lanes[RetEntries];
+
+  for (genvar e = 0; e < RetEntries; e++) begin : g_stored
+    assign stored_wave[e]  = u_ret.u_entries.g_flops.mem_q[e][LineWords+:WaveW];
+    assign stored_lanes[e] = u_ret.u_entries.g_flops.mem_q[e][LineWords-1:0];
   end
 
   // waiters per slot and entries per list
@@ -310,9 +319,9 @@ module ret_path_harness
                   seq_t'(taken_q[list_q[e]] - popped_q[list_q[e]]));
         end
         if (live[e]) begin
-          assert (u_ret.entry_wave_q[e] == wave_t'(list_q[e]));
+          assert (stored_wave[e] == wave_t'(list_q[e]));
           assert (slot_t'(u_ret.entry_slot_q[e]) == points_q[e]);
-          assert (u_ret.entry_lanes_q[e][SeqW-1:0] == seq_q[e]);
+          assert (stored_lanes[e][SeqW-1:0] == seq_q[e]);
           assert (u_ret.entry_has_next_q[e] == (seq_q[e] + 1'b1 != appended[list_q[e]]));
           if (u_ret.entry_has_next_q[e]) begin
             assert (live[u_ret.entry_next_q[e]]);
@@ -372,9 +381,9 @@ module ret_path_harness
         assert (32'(u_ret.i_entry_q) < RetEntries && live[pop_entry]);
         assert (u_ret.entry_ready_q[pop_entry]);
         assert (u_ret.i_slot_q == u_ret.entry_slot_q[pop_entry]);
-        assert (u_ret.i_wave_q == u_ret.entry_wave_q[pop_entry]);
+        assert (u_ret.i_word.wave == stored_wave[pop_entry]);
+        assert (u_ret.i_word.lanes == stored_lanes[pop_entry]);
         assert (pop_list == list_q[pop_entry]);
-        assert (u_ret.i_lanes_q[SeqW-1:0] == seq_q[pop_entry]);
         assert (u_ret.i_has_next_q == u_ret.entry_has_next_q[pop_entry]);
         assert (u_ret.i_onehot_q == (RetEntries)'(1) << pop_entry);
         if (u_ret.i_has_next_q) begin
