@@ -331,7 +331,10 @@ Each cycle the output picks, round-robin, a wave whose head entry is ready, read
 zeroes the words of unrequested lanes (and every word of an error response) and presents the
 response in a registered stage. Lane *k* is word *k* of the line, so no shifting is needed. The
 slot is freed when its last reference leaves. Entries and slots are free-listed in flops, and the
-next free candidates are computed a cycle ahead.
+next free candidates are computed a cycle ahead. Each entry's lane mask and wave are written once,
+at append, into a register-file RAM, which is read with the chosen entry when the issue stage
+loads, so its output stands in for the issue-stage registers. The successor, slot and error of
+each entry stay in flops, because the choice and the slot writes look at every entry.
 
 Epochs, acquire, clamp and sweeper
 ----------------------------------

@@ -187,7 +187,7 @@ assumed. ``tag_holder`` is proved by PDR in ABC. No proof is bounded.
        Entry and slot free bits, slot reference counts and the offered entry and slot always
        match the waiters counted by the harness.
      - prove, k-induction, depth 2 (Bitwuzla)
-     - PASS, 62 s (48 s processor time)
+     - PASS, 25 s
    * - ``mshr_alloc``
      - ``al1_mshr``
      - 4 MSHRs, 2 lines, 4-bit epochs
@@ -229,7 +229,9 @@ Waves 0 and 1 are legal. Wave 2 stands for the illegal waves, which share the ex
 second illegal wave on that list is not driven. Every request carries its position in its wave's
 take order in lanes 0 to 3. A response must carry the next position of its wave and must not
 leave before its request was taken. The harness counts an entry as a waiter on its slot from the
-take until the pop, and moves it to the primary's slot at a merge.
+take until the pop, and moves it to the primary's slot at a merge. The lane masks and waves are
+read from the entry RAM's flops (the wrapper keeps an array this small in flops), and the harness
+also checks that the RAM's output is the stored word of the entry at the issue stage.
 
 MSHRs
 ~~~~~
