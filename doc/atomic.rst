@@ -68,6 +68,12 @@ unchanged. A returning atomic's response has the request's lanes (one per word w
 and carries the old value in them: word k of the response is word k of the line before the
 operation.
 
+The ALU has one datapath per aligned 8-byte pair that serves both widths. A single adder adds the
+pair, and its carry from bit 31 into bit 32 is cut for 32-bit operations. Each half has one
+less-than compare, made signed by inverting the half's sign bit. In a 32-bit operation each half
+picks its minimum or maximum on its own compare. In a 64-bit operation both halves pick on the
+high half's compare, or on the unsigned compare of the low halves when the high halves are equal.
+
 Combining buffer
 ----------------
 

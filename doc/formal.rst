@@ -187,7 +187,7 @@ assumed. ``tag_holder`` is proved by PDR in ABC. No proof is bounded.
        Entry and slot free bits, slot reference counts and the offered entry and slot always
        match the waiters counted by the harness.
      - prove, k-induction, depth 2 (Bitwuzla)
-     - PASS, 25 s
+     - PASS, 25 s (24 s processor time)
    * - ``mshr_alloc``
      - ``al1_mshr``
      - 4 MSHRs, 2 lines, 4-bit epochs

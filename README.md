@@ -97,20 +97,20 @@ one target at a time, printing the time each one took. Its last line is the coun
 
 | Target | What it does | Time |
 | --- | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on each build | 17 s |
-| `make test` | unit testbenches, then every top-level test on both builds and on two swept-parameter builds, with assertions and coverage instrumentation on | 642 s |
-| `make elab` | Yosys reads both builds side by side and checks each flattened design for latches, combinational loops and multiply driven nets (undriven nets fail `make lint`) | 543 s |
-| `make formal` | every SymbiYosys proof in `dv/formal` (see the formal proofs reference) | 148 s |
-| `make mutants` | every fault of `dv/mutants.tsv` against its test, and the eqy proofs of the faults no test can catch | 445 s |
-| `make coverage` | merges the coverage data of the last complete `make test` and checks the line, branch and cover point goals of the test plan | 8 s |
+| `make lint` | Verilator `-Wall` and slang on each build | 12 s |
+| `make test` | unit testbenches, then every top-level test on both builds and on two swept-parameter builds, with assertions and coverage instrumentation on | 685 s |
+| `make elab` | Yosys reads both builds side by side and checks each flattened design for latches, combinational loops and multiply driven nets (undriven nets fail `make lint`) | 15 s |
+| `make formal` | every SymbiYosys proof in `dv/formal` (see the formal proofs reference) | 160 s |
+| `make mutants` | every fault of `dv/mutants.tsv` against its test, and the eqy proofs of the faults no test can catch | 314 s |
+| `make coverage` | merges the coverage data of the last complete `make test` and checks the line, branch and cover point goals of the test plan | 7 s |
 | `make sweep` | the top-level epoch and random tests on every entry of `SWEEP_ALL` in `dv/tests_epoch.mk` (eight builds over epoch widths 4, 6, 12 and 16, 2 and 16 ways, 4 and 64 MSHRs, 2 and 64 wave slots), without coverage instrumentation, closed by a table of builds, tests, results and times. `SWEEP_ONLY="<entry> ..."` runs part of the list and `SWEEP_PARALLEL=` sets how many builds run side by side (outside CI) | 2,411 s for the six builds outside `make test`, one at a time |
 | `make model` | the Murphi models of the protocol and of the main pipeline under rumur (outside CI) | about 8 min |
-| `make synth` | ASAP7 synthesis of the large build and slow-corner timing before placement (outside CI) | |
-| `make pnr` | the stock OpenROAD flow for one unit, `PNR_UNIT=<module>` with `PNR_PARAMS="<name> <value> ..."`, to a routed layout and its sign-off checks (outside CI) | |
+| `make synth` | ASAP7 synthesis of the large build with every unit of `al1_top` kept as a module, then slow-corner timing of the whole netlist before placement, reported by unit (outside CI) | @SYNTH_TIME_ROW@ |
+| `make pnr` | the stock OpenROAD flow for one unit, `PNR_UNIT=<module>` with `PNR_PARAMS="<name> <value> ..."`, to a routed layout and its sign-off checks, or with `PNR_STOP=cts` to the clock tree that gives the unit's insertion delay (outside CI) | |
 | `make gates-reset`, `make gates` | the synthesized netlist of a `make pnr` run from unknown state in Icarus, and one top-level test with that netlist in place of the unit (outside CI) | |
 
-The times of the six targets of CI were measured in one run of `.ci/run`, which took 1,802 s in
-all, on an 8-core machine with no other large job running.
+The times of the six targets of CI were measured in one run of `.ci/run` on an 8-core machine,
+1,193 s for the six together, while a `make synth` ran beside it.
 
 `make test` takes `SEED=` (default 1), `TEST_TIMEOUT=` in seconds per test, `JOBS=` for the
 cores that the testbench builds and the tests share, and `BUILDS=`, `TESTS_LARGE=` and
@@ -167,6 +167,77 @@ six unbounded proofs and two bounded ones (`epoch_window_line` at depth 32, `epo
 depth 20). `make model` checks six model configurations. Each finishes within 300 s of processor
 time.
 
+### Synthesis of the large build
+
+`make synth` synthesizes the large build with each of the nine units of `al1_top` kept as a module
+of its own, so that Yosys optimizes one unit at a time and flattens only what is inside it. The
+whole netlist is then timed at the slow corner before placement, at 2,222 ps on data pins, so
+paths from unit to unit are timed too. The report gives cells, flops, area and macros per unit,
+the worst paths overall, the worst path ending in each unit, the worst paths between units and
+the combining accumulate path of design review DR-13. The run took @SYNTH_TIME@ at @SYNTH_MEM@.
+
+@UNIT_TABLE@
+
+@TIMING_TEXT@
+
+The first complete run, on the design before the change of the next paragraph, had a worst slack
+of -675.5 ps with 2,716 failing endpoints (`make synth`). Every failing path started at the
+operation register of stage C, read the wave's acquire epoch, went through the tag compare and the
+in-place decision of a workgroup atomic into the combining buffer's availability at A, and from
+the arbiter into the reservations of every unit, the event counters and `req_ready_o`. The
+availability now counts the entry that the atomic at C may open as if the atomic did not run in
+place, which takes the tag lookup off the arbiter's path. A workgroup atomic that runs in place
+can then hold back an atomic at A for one cycle when a single combining entry is left. The
+measured targets are unchanged.
+
+Reading the design took 27 minutes in the earlier attempts, nearly all of it in the store path,
+whose write-combining data was written byte by byte into an entry chosen by a signal. Each entry
+is now written in a process of its own with constant byte positions, and `make synth` reads the
+design in under a minute.
+
+The lane ALU computes each 64-bit pair once for both widths, with one adder whose carry into bit
+32 is cut for 32-bit operations, and minimum and maximum taken from the compares of the two
+halves, the low half's result deciding between equal high halves in 64-bit operations. It runs
+across the line in the atomic unit and across a bank beat in the data banks.
+
+With this ALU, `make synth` gives `al1_atomic` @C_ATOMIC@ cells and `al1_data_banks` @C_BANKS@. No
+run of `make synth` completed with the earlier ALU, so there is no figure from it to compare (see
+Known issues). Both ALUs were checked against the testbench models of `tb_al1_amo_alu` and
+`tb_al1_atomic`.
+
+The write tracking's invalidate queue holds two entries instead of one per write tag, because
+stage A admits every invalidate in the cycle after its push. `al1_wr_track` is part of
+`al1_store_path` in the table above.
+
+### Cell use of the large units
+
+Five units are over 40,000 cells in `make synth`. Their flop counts come from the same report.
+What takes the rest was found by reading the RTL and by Yosys runs of each unit cut into groups
+of source lines, outside any make target, so those runs give no figure here.
+
+| Unit | Cells | Flops | What takes the cells |
+| --- | --- | --- | --- |
+| `al1_atomic` | @C_ATOMIC@ | @F_ATOMIC@ | the combining entry data (16 lines in flops) and its byte-masked write, then the two line-wide 16-to-1 reads of that data (the accumulate read at D and the read for the write-data channel and its staging register), then the line-wide ALU, the entry control with its byte and wave masks, and the returning-atomic tag table |
+| `al1_store_path` | @C_STORE@ | @F_STORE@ | the write-combining entry data (8 lines in flops) written by byte from the store at C and the in-place result at E and read by half line, then the write tracking, release queues and per-wave counters |
+| `al1_data_banks` | @C_BANKS@ | @F_BANKS@ | the in-place ALU across a bank beat for each of the four slices, then the line-wide stage registers at D, E and W, the store-byte merge and the fill and result selects, and the hold registers of the eight RAM wrappers |
+| `al1_ret_path` | @C_RET@ | @F_RET@ | @RET_TEXT@ |
+| `al1_link` | @C_LINK@ | @F_LINK@ | the response lines (6 lines in flops) with their half-line write and line-wide read, then the outbound queue, the link tags, credits and write-data registers |
+
+The flop arrays of more than 4,096 bits, and the RAMs that hold the others, are listed below with
+their ports in the large build. A register-file macro reads 64 bits of one row per cycle, so an
+array read a whole line at a time needs 16 macros side by side however few lines it holds.
+
+| Array | Unit | Size | Ports per cycle | Storage | Reason |
+| --- | --- | --- | --- | --- | --- |
+| data bank slices | `al1_data_banks` | 4 x 512 x 256 bits | 1 access per slice | 8 `fakeram7_256x256` | |
+| tags and epochs | `al1_tag_pipe` | 8 x 64 x 47 bits | 1 read and 1 write per way | 8 `fakeregfile_64x64` | |
+| return data slots | `al1_ret_path` | 80 lines | 1 read, 1 write | 16 `fakeregfile_128x64` | |
+| write tracking table | `al1_wr_track` | 64 x 107 bits | 1 read, 1 write | 2 `fakeregfile_64x64` | |
+| return entry lane masks and waves | `al1_ret_path` | 96 x 38 bits | 1 read, 1 write | 1 `fakeregfile_128x64` | |
+| combining entry data | `al1_atomic` | 16 lines | 2 line reads, 1 line write | flops | Design review DR-13 keeps them in registers, because the hot-counter case reads two entries and writes one in every cycle, so a RAM needs two copies of 16 macros each. |
+| write-combining entry data | `al1_store_path` | 8 lines | 1 half-line read, byte-masked writes at C and E | flops | It can move (see Known issues), but the RAM wrapper has no byte write mask yet and the link would take the write data one cycle after its request. |
+| response lines | `al1_link` | 6 lines | 1 half-line write, 1 line read | flops | Six lines would use 6 of the 64 rows of 16 macros, about the area of the flops. |
+
 ### Layout
 
 Each unit is laid out on its own by `make pnr` from one configuration (`syn/config.mk`) and one
@@ -201,9 +272,10 @@ clock, 2,046 endpoints failed hold at the slow corner (worst -303.8 ps). At 310 
 failed hold at either corner, and at the slow-corner mean of 337 ps, 1,211 outputs failed hold at
 the fast corner (worst -24.5 ps). In the layout run, hold repair after clock tree synthesis fixed
 8 endpoints with 9 buffers, and after global routing 1,415 output endpoints (worst -32.5 ps) with
-151 buffers, and neither stopped at its limit. Detailed routing of that run was stopped twice by
-the kernel for memory while other large jobs ran on the machine, and had not finished when these
-figures were written.
+151 buffers, and neither stopped at its limit. Detailed routing was stopped three times by the
+kernel for lack of memory, with the router at 7 to 8 GB while synthesis and testbench builds ran
+on the same machine, the furthest after its first pass with 5,254 violations left. No routed
+figure exists yet.
 
 On the synthesized netlist of the tag pipe, `make gates-reset` left reset with all 21 checked
 outputs known, besides the payload outputs that the Makefile lists, and `make gates
@@ -258,13 +330,14 @@ which every test passed.
 
 | Measure | Hit | Total | Goal |
 | --- | --- | --- | --- |
-| Lines of `rtl/` | 1,828 | 1,835 (99.6%) | 90% |
-| Branches of `rtl/` | 661 | 668 (99.0%) | 90% |
+| Lines of `rtl/` | 1,804 | 1,811 (99.6%) | 90% |
+| Branches of `rtl/` | 653 | 660 (98.9%) | 90% |
 | Cover points of the test plan | 87 | 87 | every one |
 
 `dv/coverage_waivers.txt` is empty. The cover point `cov_dr4_wc_data_pending` of design review
 DR-4 (a write-combining entry at the head of the write-data queue while an in-place atomic result
-for it is still on its way) is hit only on the small build, 16 times, by `cover_dr4_pending`. A
+for it is still on its way) is hit only on the small build, 17 times in the merged data of that
+run, where `cover_dr4_pending` is the test written for it. A
 device or system no-return atomic is not held at stage A behind an in-place atomic on its line,
 because it neither reads the line nor takes a bank slot. It reaches C one cycle after the
 in-place atomic and pushes the entry, which heads the write-data queue in the last of the three
@@ -277,30 +350,25 @@ the guard is needed.
 
 ## Known issues
 
-- Timing at 450 MHz is not signed off. The best figure of `make synth` for the whole large build
-  is a worst slack of -529.5 ps at 2,222 ps (about 379,000 cells), measured before the return
-  path's output choice was pipelined and before the atomic unit was added, with every failing
-  endpoint in that output choice. On the current design `make synth` has not completed in two
-  attempts. The first was stopped by the kernel for memory after 81 minutes. In the second, Yosys
-  took 30 minutes to read the design and was still in its first optimization of the flattened
-  design 63 minutes later, at 5.1 GB, when it was stopped to keep the machine from running out of
-  memory. The synthesis step of `make pnr` at the large build's parameters met 2,222 ps at the
-  slow corner before placement, with 444 ps input and output budgets, for `al1_epoch_mgr` (4,523
-  cells, +884.9 ps), `al1_tag_pipe` (16,702 cells and 8 macros, +468.0 ps), `al1_mshr` (27,681
-  cells, +564.2 ps) and `al1_link` (40,635 cells, +943.2 ps). These figures cover paths inside
-  each unit only. `al1_atomic` (224,681 cells, `make pnr PNR_UNIT=al1_atomic PNR_MAX_CELLS=0`,
-  which stops after this step because the unit is past the cell limit of a layout run) met it
-  with +168.4 ps, on the path from the operation at C to its registered event outputs, and the
-  combining accumulate path of design review DR-13 had +544.9 ps.
-- Only `al1_epoch_mgr` and `al1_mshr` (at the small build's sizes) have routed layouts (see
-  Layout). `make pnr PNR_UNIT=al1_tag_pipe` at the large build's sizes stopped in clock tree
-  synthesis: after the tree was built, 2,826 endpoints failed hold by up to 293.0 ps, and hold
-  repair reached its buffer limit after 4,474 buffers. The worst endpoints are registers loaded
-  straight from input ports (the same-line hold registers, from the request line). Their 44 ps
-  minimum input delay is taken from the ideal clock at the port, while the registers' clock
-  arrives through the tree. The SDC does not yet give the input and output delays of a unit laid
-  out on its own the clock latency that its neighbours' registers would have. The other units
-  have not been laid out.
+@TIMING_ISSUE@
+- Only the units in the Layout table have been laid out, and none with the present SDC has
+  finished. `al1_tag_pipe` (large build) reached global routing with hold met and no repair limit
+  hit, but detailed routing was stopped three times by the kernel for memory. `al1_epoch_mgr`
+  (@C_EPOCH@ cells in `make synth`), `al1_mshr` (@C_MSHR@) and `al1_regs` (@C_REGS@) are under the 40,000
+  cells of a layout run at the large build's sizes but have no insertion delay in the SDC yet
+  (`make pnr PNR_STOP=cts`), and the routed layouts of the first two were made with the earlier
+  SDC. `al1_data_banks` (@C_BANKS@ cells, 8 macros), `al1_ret_path` (@C_RET@ cells, @M_RET@ macros),
+  `al1_store_path` (@C_STORE@), `al1_link` (@C_LINK@) and `al1_atomic` (@C_ATOMIC@) are over 40,000 cells
+  at the large build's sizes in `make synth`, and no run at smaller swept sizes has been made.
+- The write-combining entry data of the store path (8 lines in flops in the large build) could
+  move into a register-file RAM without losing a port or a cycle. A store at C and an in-place
+  atomic result at E never write the buffer in the same cycle, because both reserve their bank
+  slots at A, so one write port is enough. The move needs a byte write mask through the RAM
+  wrapper and one more register stage where the link takes write data, and it has not been made.
+- No `make synth` run completed with the earlier lane ALU, so its cells in `al1_atomic` and
+  `al1_data_banks` are known only from the synthesis step of a unit layout run (224,681 cells for
+  `al1_atomic`, `make pnr PNR_UNIT=al1_atomic PNR_MAX_CELLS=0`), where the unit is synthesized
+  alone. `al1_data_banks` had no such run.
 - The reference model expects the data error of a returning atomic to be reported like a failed
   write, timed from the last beat of its response or from the credited beat that cut it off. It
   cannot tell which wave is owed the error of an atomic response that completes with the error
@@ -335,13 +403,9 @@ the guard is needed.
   A line whose age has wrapped a whole counter range reads as young again, so only the formal
   proof `epoch_window_line` (4 sets, bounded at depth 32) tracks a line's true age.
 - Mutants M017 and M028 are waived by reasoning from the code, not by proof.
-- CI takes about the half hour aimed at, and more when the machine is shared: the run above took
-  1,802 s, and an earlier one on a machine shared with layout and other builds took 3,507 s in
-  `make mutants` alone, where the eqy proof of M005 hit its 900 s limit and failed the target.
-  Most of `make elab` is Yosys's check, in its exact model of the byte-masked multiplexers and
-  demultiplexers of the write-combining and combining buffers, which it builds in time that grows
-  with the square of their width. `make test` and `make elab` are not run side by side in
-  `.ci/run`, because two testbench builds (up to about 4 GB each) and the check of both builds
-  (6.4 GB for the large one and 3.1 GB for the small one) would take most of the machine's memory.
-  The bit-level loop search that elab ran before the atomic unit was merged needs more than 20 GB
-  and was dropped, and loops are found by Yosys's check and by Verilator's lint.
+- CI is within the half hour aimed at on a quiet machine and takes longer on a shared one. An
+  earlier run on a machine shared with layout and other builds took 3,507 s in `make mutants`
+  alone, where the eqy proof of M005 hit its 900 s limit and failed the target. `make test` and
+  `make elab` are not run side by side in `.ci/run`, because two testbench builds take up to about
+  4 GB each. The bit-level loop search that elab ran before the atomic unit was merged needs more
+  than 20 GB and was dropped, and loops are found by Yosys's check and by Verilator's lint.
