@@ -1,8 +1,8 @@
 # Alluvium-L1
 
 Release 1.0, which the `ID` register reports as 0x414C3110. The release is not signed off yet,
-because the layout flow has not taken every unit to sign-off and `make synth` has not completed
-on the whole large build (see Known issues).
+because `make synth` of the whole large build misses 2,222 ps by 34.5 ps before placement and the
+layout flow has not taken every unit to sign-off (see Known issues).
 
 Alluvium-L1 is a scoped-coherence vector L1 data cache for one GPU compute unit, written in
 SystemVerilog for the ASAP7 PDK at 450 MHz. It takes one coalesced 128-byte line request per
@@ -105,7 +105,7 @@ one target at a time, printing the time each one took. Its last line is the coun
 | `make coverage` | merges the coverage data of the last complete `make test` and checks the line, branch and cover point goals of the test plan | 7 s |
 | `make sweep` | the top-level epoch and random tests on every entry of `SWEEP_ALL` in `dv/tests_epoch.mk` (eight builds over epoch widths 4, 6, 12 and 16, 2 and 16 ways, 4 and 64 MSHRs, 2 and 64 wave slots), without coverage instrumentation, closed by a table of builds, tests, results and times. `SWEEP_ONLY="<entry> ..."` runs part of the list and `SWEEP_PARALLEL=` sets how many builds run side by side (outside CI) | 2,411 s for the six builds outside `make test`, one at a time |
 | `make model` | the Murphi models of the protocol and of the main pipeline under rumur (outside CI) | about 8 min |
-| `make synth` | ASAP7 synthesis of the large build with every unit of `al1_top` kept as a module, then slow-corner timing of the whole netlist before placement, reported by unit (outside CI) | @SYNTH_TIME_ROW@ |
+| `make synth` | ASAP7 synthesis of the large build with every unit of `al1_top` kept as a module, then slow-corner timing of the whole netlist before placement, reported by unit (outside CI) | 44 min |
 | `make pnr` | the stock OpenROAD flow for one unit, `PNR_UNIT=<module>` with `PNR_PARAMS="<name> <value> ..."`, to a routed layout and its sign-off checks, or with `PNR_STOP=cts` to the clock tree that gives the unit's insertion delay (outside CI) | |
 | `make gates-reset`, `make gates` | the synthesized netlist of a `make pnr` run from unknown state in Icarus, and one top-level test with that netlist in place of the unit (outside CI) | |
 
@@ -155,10 +155,10 @@ in the table.
 | Acquire latency, every scope | small | at most 4 cycles | `make test` (`acquire_latency`, `dr11_acquire_miss`, `dr12_release_burst`, `epoch_window`) | 3 |
 | Acquire latency, 64 KB 2-way at 4-bit epochs | large | at most 4 cycles | `make test` (`wide_e4/dr11_acquire_miss`, `wide_e4/epoch_window`) | 3 |
 | Sweeper tag slots, 12-bit epochs, an acquire every 100 cycles | large | under 1% | `make test` (`sweep_slots`) | 0.060% |
-| Hot counter, 32 waves of device adds to one line | large | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter`) | 181.3 |
-| Hot counter, 8 waves of device adds to one line | small | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter`) | 180.2 |
-| Hot counter with remote units reducing the same words | large | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter_remote`) | 184.1 |
-| Hot counter with remote units reducing the same words | small | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter_remote`) | 178.0 |
+| Hot counter, 32 waves of device adds to one line | large | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter`) | 181.7 |
+| Hot counter, 8 waves of device adds to one line | small | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter`) | 180.4 |
+| Hot counter with remote units reducing the same words | large | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter_remote`) | 182.6 |
+| Hot counter with remote units reducing the same words | small | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter_remote`) | 174.8 |
 | Hot counter, every wave adding to all 32 words of one line, 16 rounds | large | at least 8 lane operations per L2 message | `make test` (`release_hot_wave_wide`) | 2,048 |
 | Hot counter, every wave adding to all 32 words of one line, 16 rounds | small | at least 8 lane operations per L2 message | `make test` (`release_hot_wave_wide`) | 2,048 |
 
@@ -174,11 +174,31 @@ of its own, so that Yosys optimizes one unit at a time and flattens only what is
 whole netlist is then timed at the slow corner before placement, at 2,222 ps on data pins, so
 paths from unit to unit are timed too. The report gives cells, flops, area and macros per unit,
 the worst paths overall, the worst path ending in each unit, the worst paths between units and
-the combining accumulate path of design review DR-13. The run took @SYNTH_TIME@ at @SYNTH_MEM@.
+the combining accumulate path of design review DR-13. The run took 44 minutes at 2.5 GB of memory.
 
-@UNIT_TABLE@
+| Unit | Module | Cells | Flops | Area | Macros | Worst slack of paths ending in it |
+| --- | --- | --- | --- | --- | --- | --- |
+| `u_tag_pipe` | `al1_tag_pipe` | 16,665 | 4,103 | 4,570.5 um2 | 8 | -16.4 ps |
+| `u_epoch_mgr` | `al1_epoch_mgr` | 4,607 | 461 | 589.1 um2 | 0 | +339.5 ps |
+| `u_mshr` | `al1_mshr` | 32,182 | 4,034 | 4,306.3 um2 | 0 | +393.6 ps |
+| `u_data_banks` | `al1_data_banks` | 51,045 | 4,424 | 28,379.4 um2 | 8 | +537.3 ps |
+| `u_ret_path` | `al1_ret_path` | 32,369 | 5,621 | 9,368.8 um2 | 17 | +92.8 ps |
+| `u_store_path` | `al1_store_path` | 100,227 | 12,229 | 12,870.8 um2 | 2 | +16.8 ps |
+| `u_link` | `al1_link` | 43,921 | 9,090 | 6,591.5 um2 | 0 | +229.0 ps |
+| `u_atomic` | `al1_atomic` | 219,561 | 29,701 | 27,796.9 um2 | 0 | +176.8 ps |
+| `u_regs` | `al1_regs` | 2,161 | 390 | 330.0 um2 | 0 | -34.5 ps |
+| top level | `al1_top` | 2,074 | 0 | 186.5 um2 | 0 | +98.6 ps (outputs) |
+| whole design | | 504,812 | 70,053 | 94,989.8 um2 | 35 | -34.5 ps |
 
-@TIMING_TEXT@
+Area is that of the cells and macros. Flops count every sequential cell.
+
+The worst slack is -34.5 ps, with 10 failing endpoints and a total negative slack of -152.8 ps
+(`make synth`). Every failing path starts at the entry states of the combining buffer, whose count
+of free entries decides the combining availability at A. From the arbiter it goes either into the
+sweeper's grant, the epoch manager's event output and an event counter of the register block, or
+into the address pins of the tag arrays through the sweeper's read. The worst path between units
+that meets timing goes the same way into the release queues of the write tracking (+16.8 ps). The
+combining accumulate path of design review DR-13 has +669.0 ps.
 
 The first complete run, on the design before the change of the next paragraph, had a worst slack
 of -675.5 ps with 2,716 failing endpoints (`make synth`). Every failing path started at the
@@ -187,8 +207,7 @@ in-place decision of a workgroup atomic into the combining buffer's availability
 the arbiter into the reservations of every unit, the event counters and `req_ready_o`. The
 availability now counts the entry that the atomic at C may open as if the atomic did not run in
 place, which takes the tag lookup off the arbiter's path. A workgroup atomic that runs in place
-can then hold back an atomic at A for one cycle when a single combining entry is left. The
-measured targets are unchanged.
+can then hold back an atomic at A for one cycle when a single combining entry is left.
 
 Reading the design took 27 minutes in the earlier attempts, nearly all of it in the store path,
 whose write-combining data was written byte by byte into an entry chosen by a signal. Each entry
@@ -200,7 +219,7 @@ The lane ALU computes each 64-bit pair once for both widths, with one adder whos
 halves, the low half's result deciding between equal high halves in 64-bit operations. It runs
 across the line in the atomic unit and across a bank beat in the data banks.
 
-With this ALU, `make synth` gives `al1_atomic` @C_ATOMIC@ cells and `al1_data_banks` @C_BANKS@. No
+With this ALU, `make synth` gives `al1_atomic` 219,561 cells and `al1_data_banks` 51,045. No
 run of `make synth` completed with the earlier ALU, so there is no figure from it to compare (see
 Known issues). Both ALUs were checked against the testbench models of `tb_al1_amo_alu` and
 `tb_al1_atomic`.
@@ -211,17 +230,16 @@ stage A admits every invalidate in the cycle after its push. `al1_wr_track` is p
 
 ### Cell use of the large units
 
-Five units are over 40,000 cells in `make synth`. Their flop counts come from the same report.
+Four units are over 40,000 cells in `make synth`. Their flop counts come from the same report.
 What takes the rest was found by reading the RTL and by Yosys runs of each unit cut into groups
 of source lines, outside any make target, so those runs give no figure here.
 
 | Unit | Cells | Flops | What takes the cells |
 | --- | --- | --- | --- |
-| `al1_atomic` | @C_ATOMIC@ | @F_ATOMIC@ | the combining entry data (16 lines in flops) and its byte-masked write, then the two line-wide 16-to-1 reads of that data (the accumulate read at D and the read for the write-data channel and its staging register), then the line-wide ALU, the entry control with its byte and wave masks, and the returning-atomic tag table |
-| `al1_store_path` | @C_STORE@ | @F_STORE@ | the write-combining entry data (8 lines in flops) written by byte from the store at C and the in-place result at E and read by half line, then the write tracking, release queues and per-wave counters |
-| `al1_data_banks` | @C_BANKS@ | @F_BANKS@ | the in-place ALU across a bank beat for each of the four slices, then the line-wide stage registers at D, E and W, the store-byte merge and the fill and result selects, and the hold registers of the eight RAM wrappers |
-| `al1_ret_path` | @C_RET@ | @F_RET@ | @RET_TEXT@ |
-| `al1_link` | @C_LINK@ | @F_LINK@ | the response lines (6 lines in flops) with their half-line write and line-wide read, then the outbound queue, the link tags, credits and write-data registers |
+| `al1_atomic` | 219,561 | 29,701 | the combining entry data (16 lines in flops) and its byte-masked write, then the two line-wide 16-to-1 reads of that data (the accumulate read at D and the read for the write-data channel and its staging register), then the line-wide ALU, the entry control with its byte and wave masks, and the returning-atomic tag table |
+| `al1_store_path` | 100,227 | 12,229 | the write-combining entry data (8 lines in flops) written by byte from the store at C and the in-place result at E and read by half line, then the write tracking, release queues and per-wave counters |
+| `al1_data_banks` | 51,045 | 4,424 | the in-place ALU across the line (a beat of all four slices), then the line-wide stage registers at D, E and W, the store-byte merge and the fill and result selects, and the hold registers of the eight RAM wrappers |
+| `al1_link` | 43,921 | 9,090 | the response lines (6 lines in flops) with their half-line write and line-wide read, then the outbound queue, the link tags, credits and write-data registers |
 
 The flop arrays of more than 4,096 bits, and the RAMs that hold the others, are listed below with
 their ports in the large build. A register-file macro reads 64 bits of one row per cycle, so an
@@ -272,10 +290,10 @@ clock, 2,046 endpoints failed hold at the slow corner (worst -303.8 ps). At 310 
 failed hold at either corner, and at the slow-corner mean of 337 ps, 1,211 outputs failed hold at
 the fast corner (worst -24.5 ps). In the layout run, hold repair after clock tree synthesis fixed
 8 endpoints with 9 buffers, and after global routing 1,415 output endpoints (worst -32.5 ps) with
-151 buffers, and neither stopped at its limit. Detailed routing was stopped three times by the
-kernel for lack of memory, with the router at 7 to 8 GB while synthesis and testbench builds ran
-on the same machine, the furthest after its first pass with 5,254 violations left. No routed
-figure exists yet.
+151 buffers, and neither stopped at its limit. Detailed routing was stopped four times, three
+times by the kernel for lack of memory, with the router at 7 to 8 GB while synthesis and testbench
+builds ran on the same machine, and once when the job that ran it ended. The furthest run had
+finished its first pass with 5,254 violations left. No routed figure exists yet.
 
 On the synthesized netlist of the tag pipe, `make gates-reset` left reset with all 21 checked
 outputs known, besides the payload outputs that the Makefile lists, and `make gates
@@ -350,21 +368,38 @@ the guard is needed.
 
 ## Known issues
 
-@TIMING_ISSUE@
+- Timing at 450 MHz is not met before placement. `make synth` of the whole large build gives a
+  worst slack of -34.5 ps at 2,222 ps at the slow corner, with 10 failing endpoints (see
+  Synthesis of the large build). The paths run from the combining entry states through the count
+  of free entries and the arbiter at A into two event counters of the register block and the
+  tag arrays' address pins. A register holding the free count, loaded from the next entry states,
+  would take the count off these paths without changing what the unit does, but it has not been
+  made or run. Two runs completed, the first with -675.5 ps and the second, on the present
+  design, with -34.5 ps. A run before the store path's front-end change was stopped after 114
+  minutes still in its first optimization, and one between the two complete runs was stopped in
+  favour of the run on the present design.
 - Only the units in the Layout table have been laid out, and none with the present SDC has
   finished. `al1_tag_pipe` (large build) reached global routing with hold met and no repair limit
-  hit, but detailed routing was stopped three times by the kernel for memory. `al1_epoch_mgr`
-  (@C_EPOCH@ cells in `make synth`), `al1_mshr` (@C_MSHR@) and `al1_regs` (@C_REGS@) are under the 40,000
-  cells of a layout run at the large build's sizes but have no insertion delay in the SDC yet
-  (`make pnr PNR_STOP=cts`), and the routed layouts of the first two were made with the earlier
-  SDC. `al1_data_banks` (@C_BANKS@ cells, 8 macros), `al1_ret_path` (@C_RET@ cells, @M_RET@ macros),
-  `al1_store_path` (@C_STORE@), `al1_link` (@C_LINK@) and `al1_atomic` (@C_ATOMIC@) are over 40,000 cells
-  at the large build's sizes in `make synth`, and no run at smaller swept sizes has been made.
+  hit, but its detailed routing did not finish in four attempts, three of them stopped by the
+  kernel for memory. `al1_ret_path` (32,369 cells and 17 macros in `make synth`), `al1_mshr`
+  (32,182), `al1_epoch_mgr` (4,607) and `al1_regs` (2,161) are under the 40,000 cells of a layout run at the large build's sizes
+  but have no insertion delay in the SDC yet (`make pnr PNR_STOP=cts`), and the routed layouts of
+  the MSHR file and the epoch manager were made with the earlier SDC. `al1_data_banks` (51,045
+  cells, 8 macros), `al1_store_path` (100,227), `al1_link` (43,921) and `al1_atomic`
+  (219,561) are over 40,000 cells at the large build's sizes, and no run at smaller swept sizes
+  has been made. The units were run in the order of the layout plan, macro units first, and the
+  tag pipe's routing took the time left.
 - The write-combining entry data of the store path (8 lines in flops in the large build) could
   move into a register-file RAM without losing a port or a cycle. A store at C and an in-place
   atomic result at E never write the buffer in the same cycle, because both reserve their bank
-  slots at A, so one write port is enough. The move needs a byte write mask through the RAM
+  slots at A, so one write port is enough (reasoned from the RTL, not checked by an assertion). The move needs a byte write mask through the RAM
   wrapper and one more register stage where the link takes write data, and it has not been made.
+- The hot-counter figures with remote units went down, from 184.1 to 182.6 lane operations per
+  message on the large build and from 178.0 to 174.8 on the small one (`make test`, seed 1), while
+  the plain hot counter went up (181.3 to 181.7, 180.2 to 180.4). The plain test still gave its
+  earlier figures on the design before the return entries moved into a RAM, which suggests that
+  the new return timing moved the random traffic of these tests, but the cause of the lower
+  figures has not been studied. Every figure is far above the target of 8.
 - No `make synth` run completed with the earlier lane ALU, so its cells in `al1_atomic` and
   `al1_data_banks` are known only from the synthesis step of a unit layout run (224,681 cells for
   `al1_atomic`, `make pnr PNR_UNIT=al1_atomic PNR_MAX_CELLS=0`), where the unit is synthesized
