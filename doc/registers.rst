@@ -321,8 +321,8 @@ Event counters
 The nine counters at 0x040 to 0x060 are 32 bits wide, count from zero after reset, wrap from
 0xFFFFFFFF to zero and cannot be written. Each counts the events reported in a cycle, so a counter
 changes by at most one per cycle, except ``CNT_LANES``, which adds the number of lane operations
-merged in that cycle. A read returns the count of the events reported before the cycle of its
-access phase.
+merged in that cycle. An event is added one cycle after the cycle that reports it, so a read
+returns the count of the events reported before the cycle ahead of its access phase.
 
 ``CNT_HIT`` and ``CNT_MISS`` count legal loads only, so an illegal load is neither a hit nor a
 miss. ``CNT_MERGE`` counts misses that joined an open MSHR, and every other miss sends a read.

@@ -118,6 +118,7 @@ module al1_atomic
   logic       [CmbEntries-1:0] is_pushed;
   logic       [CmbEntries-1:0] is_stale;
   logic       [    CountW-1:0] free_count;
+  logic       [    CountW-1:0] free_count_q;
   logic       [    CountW-1:0] closed_count;
   logic       [    EntryW-1:0] free_slot;
   logic       [    EntryW-1:0] oldest_open;
@@ -136,6 +137,7 @@ module al1_atomic
   logic                        c_drain;
   logic       [     Waves-1:0] wave_onehot;
   logic       [CmbEntries-1:0] line_hit;
+  logic       [CmbEntries-1:0] entry_fits;
   logic       [    EntryW-1:0] hit_slot;
   logic                        hit_any;
   logic                        hit_fits;
@@ -181,7 +183,7 @@ module al1_atomic
       is_closed[i] = state_q[i] == CMB_CLOSED;
       is_pushed[i] = state_q[i] == CMB_PUSHED;
       is_stale[i]  = is_closed[i] && age_q[i] > AgeW'(DrainPatience);
-      free_count += CountW'(is_free[i]);
+      free_count += CountW'(is_free[i]);  // for the FreeCountStale check only
       closed_count += CountW'(is_closed[i]);
     end
 
@@ -205,13 +207,15 @@ module al1_atomic
   // The op at C gives its reservation back in this cycle, so a merge leaves room for the next
   // atomic at once. Without it, merges into one entry stall while the other entries are pushed.
   // The entry it may open is counted as if it did not run in place, because the in-place
-  // decision comes from the tag lookup at C and is too late for the arbiter at A.
-  assign avail_o = (CountW + 1)'(free_count) + (CountW + 1)'(c_atomic) >
+  // decision comes from the tag lookup at C and is too late for the arbiter at A. The free
+  // entries come from a register, because counting them from the entry states is too long a
+  // path in front of the arbiter.
+  assign avail_o = (CountW + 1)'(free_count_q) + (CountW + 1)'(c_atomic) >
       (CountW + 1)'(reserved_q) + (CountW + 1)'(open_unless_inplace);
 
   // Close the oldest open entry only while nothing else is on its way out, because a closed or
   // pushed entry frees a place without giving up more combining.
-  assign buffer_full = free_count <= reserved_q && !(|is_closed) && !(|is_pushed) && |is_open;
+  assign buffer_full = free_count_q <= reserved_q && !(|is_closed) && !(|is_pushed) && |is_open;
 
   // stage C decode
   always_comb begin
@@ -239,7 +243,11 @@ module al1_atomic
 
     merge = c_reduce && hit_any && hit_fits;
     open_new = (c_reduce && !(hit_any && hit_fits)) || c_remote;
-    open_unless_inplace = c_atomic && (c_op_i.amo_return || !(hit_any && hit_fits));
+    // from the entries at once rather than through hit_slot, which is the same for a one-hot hit
+    for (int unsigned i = 0; i < CmbEntries; i++) begin
+      entry_fits[i] = is_open[i] && amo_q[i] == c_op_i.amo && wide_q[i] == c_op_i.amo_wide;
+    end
+    open_unless_inplace = c_atomic && (c_op_i.amo_return || !(|(line_hit & entry_fits)));
     push_hit = hit_any && (c_other || c_remote || (c_reduce && !hit_fits));
     push_drain = c_drain && |is_closed;
     push_slot = push_drain ? oldest_closed : hit_slot;
@@ -291,8 +299,9 @@ module al1_atomic
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reserved_q <= '0;
-      drains_q   <= '0;
+      reserved_q   <= '0;
+      free_count_q <= CountW'(CmbEntries);
+      drains_q     <= '0;
       match_q    <= '0;
       for (int unsigned i = 0; i < CmbEntries; i++) begin
         state_q[i] <= CMB_FREE;
@@ -300,8 +309,10 @@ module al1_atomic
         older_q[i] <= '0;
       end
     end else begin
-      reserved_q <= reserved_q + CountW'(a_take_i) - CountW'(c_atomic);
-      drains_q   <= drains_q + InFlightW'(int_ready_i) - InFlightW'(c_drain);
+      reserved_q   <= reserved_q + CountW'(a_take_i) - CountW'(c_atomic);
+      // an entry leaves FREE only when opened and comes back only on its first write beat
+      free_count_q <= free_count_q + CountW'(wd_first) - CountW'(open_new);
+      drains_q     <= drains_q + InFlightW'(int_ready_i) - InFlightW'(c_drain);
 
       // line match at T, seeing the entry opened by the op now at C
       for (int unsigned i = 0; i < CmbEntries; i++) begin
@@ -432,7 +443,7 @@ module al1_atomic
   logic drain_urgent;
 
   assign drain_valid  = closed_count > CountW'(drains_q);
-  assign drain_urgent = |is_stale || free_count <= reserved_q;
+  assign drain_urgent = |is_stale || free_count_q <= reserved_q;
   assign int_valid_o  = drain_valid;
   assign int_urgent_o = drain_valid && drain_urgent;
 
@@ -505,6 +516,7 @@ module al1_atomic
   `AL1_ASSERT_NEVER(OpenWithoutFree, open_new && !(|is_free))
   `AL1_ASSERT_NEVER(OpenBeyondEstimate, open_new && !open_unless_inplace)
   `AL1_ASSERT_NEVER(ReservedBeyondFree, reserved_q > free_count)
+  `AL1_ASSERT_NEVER(FreeCountStale, free_count_q != free_count)
   `AL1_ASSERT_NEVER(TakeWithoutAvail, a_take_i && !avail_o)
   `AL1_ASSERT_NEVER(AtomicWithoutReserve, c_atomic && reserved_q == '0)
   `AL1_ASSERT_NEVER(DrainUnderflow, c_drain && drains_q == '0)

@@ -99,6 +99,7 @@ module al1_regs
 
   // counters
   logic       [ApbDataW-1:0] count_q        [Counters];
+  perf_event_t               perf_q;
   logic       [ApbDataW-1:0] count_step     [Counters];
 
   // access decode
@@ -214,17 +215,23 @@ module al1_regs
 
   assign irq_o = ctrl_q.irq_enable && status_q != '0;
 
-  // event counters
+  // event counters, one cycle after their events: the events come at the end of long paths
+  // through the pipeline arbiters, and the counter's carry chain would follow them
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) perf_q <= '0;
+    else perf_q <= perf_i;
+  end
+
   always_comb begin
-    count_step[CNT_HIT] = ApbDataW'(perf_i.hit);
-    count_step[CNT_MISS] = ApbDataW'(perf_i.miss);
-    count_step[CNT_MERGE] = ApbDataW'(perf_i.merge);
-    count_step[CNT_ADVANCE] = ApbDataW'(perf_i.advance);
-    count_step[CNT_SWEEP] = ApbDataW'(perf_i.sweep);
-    count_step[CNT_ACQUIRE] = ApbDataW'(perf_i.acquire_done);
-    count_step[CNT_RELEASE] = ApbDataW'(perf_i.release_done);
-    count_step[CNT_LANES] = ApbDataW'(perf_i.lanes_combined);
-    count_step[CNT_REDUCE] = ApbDataW'(perf_i.reduce_sent);
+    count_step[CNT_HIT] = ApbDataW'(perf_q.hit);
+    count_step[CNT_MISS] = ApbDataW'(perf_q.miss);
+    count_step[CNT_MERGE] = ApbDataW'(perf_q.merge);
+    count_step[CNT_ADVANCE] = ApbDataW'(perf_q.advance);
+    count_step[CNT_SWEEP] = ApbDataW'(perf_q.sweep);
+    count_step[CNT_ACQUIRE] = ApbDataW'(perf_q.acquire_done);
+    count_step[CNT_RELEASE] = ApbDataW'(perf_q.release_done);
+    count_step[CNT_LANES] = ApbDataW'(perf_q.lanes_combined);
+    count_step[CNT_REDUCE] = ApbDataW'(perf_q.reduce_sent);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -36,6 +36,7 @@ module tb_al1_regs;
   logic                       pslverr;
   err_event_t                 no_error;
   perf_event_t                perf;
+  perf_event_t                reported;  // events of the previous cycle, added at this edge
   ctrl_t                      ctrl;
   logic                       irq;
 
@@ -162,24 +163,27 @@ module tb_al1_regs;
                  "%s read %h, expected %h", name, prdata, CountW'(expected[access_counter])));
         end
         reads[access_counter]++;
-        if (step_of(perf, access_counter) != 0) increment_reads[access_counter]++;
-        if (expected[access_counter] + step_of(perf, access_counter) >= CountRange) begin
+        if (step_of(reported, access_counter) != 0) increment_reads[access_counter]++;
+        if (expected[access_counter] + step_of(reported, access_counter) >= CountRange) begin
           wrap_reads[access_counter]++;
         end
         if (wraps[access_counter] != 0) reads_after_wrap[access_counter]++;
       end
     end
 
-    // counts after the rising edge
+    // counts after the rising edge: a counter adds the events reported one cycle earlier
     @(posedge clk);
     cycles++;
     if (rst_n) begin
       for (int unsigned c = 0; c < Counters; c++) begin
-        next = expected[c] + step_of(perf, c);
-        added[c] += step_of(perf, c);
+        next = expected[c] + step_of(reported, c);
+        added[c] += step_of(reported, c);
         if (next >= CountRange) wraps[c]++;
         expected[c] = next % CountRange;
       end
+      reported = perf;
+    end else begin
+      reported = '0;
     end
     @(negedge clk);
   endtask
