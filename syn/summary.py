@@ -169,7 +169,7 @@ def synth(args):
         fail("worst path slack and worst endpoint slack disagree")
     lines = path_lines(folder / "paths.rpt")
     overall = section(lines, "worst", folder / "paths.rpt")
-    if abs(overall[0]["slack"] - endpoints["worst_slack"]) > 0.5:
+    if abs(min(line["slack"] for line in overall) - endpoints["worst_slack"]) > 0.5:
         fail("worst listed path and worst endpoint slack disagree")
 
     if args.units:
