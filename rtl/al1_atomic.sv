@@ -101,6 +101,7 @@ module al1_atomic
   logic       [    CountW-1:0] reserved_q;
   logic       [ InFlightW-1:0] drains_q;
   logic       [CmbEntries-1:0] match_q;
+  logic       [CmbEntries-1:0] amo_match_q;
 
   // write-data staging
   line_data_t                  stage_data_q;
@@ -138,6 +139,7 @@ module al1_atomic
   logic       [     Waves-1:0] wave_onehot;
   logic       [CmbEntries-1:0] line_hit;
   logic       [CmbEntries-1:0] entry_fits;
+  logic       [CmbEntries-1:0] fits_now;
   logic       [    EntryW-1:0] hit_slot;
   logic                        hit_any;
   logic                        hit_fits;
@@ -245,7 +247,8 @@ module al1_atomic
     open_new = (c_reduce && !(hit_any && hit_fits)) || c_remote;
     // from the entries at once rather than through hit_slot, which is the same for a one-hot hit
     for (int unsigned i = 0; i < CmbEntries; i++) begin
-      entry_fits[i] = is_open[i] && amo_q[i] == c_op_i.amo && wide_q[i] == c_op_i.amo_wide;
+      entry_fits[i] = is_open[i] && amo_match_q[i];
+      fits_now[i]   = amo_q[i] == c_op_i.amo && wide_q[i] == c_op_i.amo_wide;  // checks only
     end
     open_unless_inplace = c_atomic && (c_op_i.amo_return || !(|(line_hit & entry_fits)));
     push_hit = hit_any && (c_other || c_remote || (c_reduce && !hit_fits));
@@ -302,7 +305,8 @@ module al1_atomic
       reserved_q   <= '0;
       free_count_q <= CountW'(CmbEntries);
       drains_q     <= '0;
-      match_q    <= '0;
+      match_q      <= '0;
+      amo_match_q  <= '0;
       for (int unsigned i = 0; i < CmbEntries; i++) begin
         state_q[i] <= CMB_FREE;
         age_q[i]   <= '0;
@@ -314,10 +318,15 @@ module al1_atomic
       free_count_q <= free_count_q + CountW'(wd_first) - CountW'(open_new);
       drains_q     <= drains_q + InFlightW'(int_ready_i) - InFlightW'(c_drain);
 
-      // line match at T, seeing the entry opened by the op now at C
+      // line and opcode match at T, seeing the entry opened by the op now at C
       for (int unsigned i = 0; i < CmbEntries; i++) begin
-        if (open_new && free_slot == EntryW'(i)) match_q[i] <= t_op_i.line == c_op_i.line;
-        else match_q[i] <= t_op_i.line == line_q[i];
+        if (open_new && free_slot == EntryW'(i)) begin
+          match_q[i]     <= t_op_i.line == c_op_i.line;
+          amo_match_q[i] <= t_op_i.amo == c_op_i.amo && t_op_i.amo_wide == c_op_i.amo_wide;
+        end else begin
+          match_q[i]     <= t_op_i.line == line_q[i];
+          amo_match_q[i] <= t_op_i.amo == amo_q[i] && t_op_i.amo_wide == wide_q[i];
+        end
       end
 
       for (int unsigned i = 0; i < CmbEntries; i++) begin
@@ -517,6 +526,7 @@ module al1_atomic
   `AL1_ASSERT_NEVER(OpenBeyondEstimate, open_new && !open_unless_inplace)
   `AL1_ASSERT_NEVER(ReservedBeyondFree, reserved_q > free_count)
   `AL1_ASSERT_NEVER(FreeCountStale, free_count_q != free_count)
+  `AL1_ASSERT_NEVER(FitStale, c_atomic && |(line_hit & (fits_now ^ amo_match_q)))
   `AL1_ASSERT_NEVER(TakeWithoutAvail, a_take_i && !avail_o)
   `AL1_ASSERT_NEVER(AtomicWithoutReserve, c_atomic && reserved_q == '0)
   `AL1_ASSERT_NEVER(DrainUnderflow, c_drain && drains_q == '0)

@@ -302,7 +302,9 @@ module tb_al1_regs;
     end
 
     // Every counter counts in every cycle. Each preset puts the wrap of a counter in the access
-    // phase of its first read, which must still return the count before the wrap.
+    // phase of its first read, which must still return the count before the wrap. The idle cycle
+    // reports every event, so the counters step from the first edge after the presets.
+    idle(1000);
     for (int unsigned c = 0; c < Counters; c++) begin
       offset = c == CntLanes ? longint'(LanesMax) * (2 * c + 2) - 5 : 2 * c + 2;
       preset(c, CountRange - offset);
