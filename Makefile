@@ -155,7 +155,9 @@ synth: check-flow
 # module and PNR_PARAMS overrides its parameters, for example PNR_PARAMS="CmbEntries 4".
 # The run stops after synthesis, with its timing before placement, when the unit is past
 # PNR_MAX_CELLS. PNR_STOP=cts stops after the clock tree, built without timing repair, and
-# prints the clock insertion delay that the SDC needs for the unit.
+# prints the clock insertion delay that the SDC needs for the unit. Such a run has a folder of its
+# own, because synthesis writes the port latency into the constraints that later steps read. A
+# unit with no figure in the SDC is sized with PNR_STOP=cts, since a layout run stops without one.
 PNR_UNIT ?= al1_epoch_mgr
 PNR_PARAMS ?=
 PNR_JOBS ?= 3
@@ -163,7 +165,7 @@ PNR_MAX_CELLS ?= 40000
 PNR_STOP ?=
 COMBINING_UNITS := al1_top al1_atomic
 PNR_NAME = $(subst $(eval) ,_,$(strip $(PNR_UNIT) $(PNR_PARAMS)))
-PNR_DIR = $(BUILD_DIR)/pnr/$(PNR_NAME)
+PNR_DIR = $(BUILD_DIR)/pnr/$(PNR_NAME)$(if $(filter cts,$(PNR_STOP)),_tree)
 PNR_RESULTS = $(PNR_DIR)/results/asap7/$(PNR_UNIT)/base
 PNR_LOGS = $(PNR_DIR)/logs/asap7/$(PNR_UNIT)/base
 ORFS_PNR = AL1_LAYOUT=1 $(if $(filter cts,$(PNR_STOP)),AL1_MEASURE_TREE=1) \

@@ -463,8 +463,9 @@ module al1_rsp_buf
   // error events
   always_comb begin
     abort_err_d = '{valid: abort, cause: ERR_LINK_BEAT, located: 1'b1, tag: asm_tag_q};
-    beat_err_d  = '{valid: 1'b0, cause: ERR_NONE, located: 1'b0, tag: in_q.tag};
+    beat_err_d  = '{valid: 1'b0, cause: ERR_NONE, located: 1'b0, tag: '0};
     if (in_valid_q) begin
+      beat_err_d.tag = in_q.tag;
       if (in_over_q) begin
         beat_err_d.valid = 1'b1;
         beat_err_d.cause = ERR_LINK_CREDIT;
