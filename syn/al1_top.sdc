@@ -10,12 +10,13 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 # registers that launch a unit's inputs and capture its outputs hang on the same clock tree as
 # its own, so the ports are timed against a virtual clock with that delay as source latency.
 # Each figure is the shortest clock arrival at the unit's register and macro clock pins at the
-# slow corner, read from its own tree with make pnr PNR_STOP=cts. One figure serves both
+# slow corner. A first figure is read from the unit's tree with make pnr PNR_STOP=cts, and once
+# the unit is routed, from its routed tree, which comes out shorter. One figure serves both
 # corners, and the fast corner's tree is about a third shorter, so the shortest arrival is taken
 # rather than the mean to keep fast-corner output hold from being padded for a later edge than
 # any neighbour sees.
 set insertion_delays {
-  al1_tag_pipe 310
+  al1_tag_pipe 245
 }
 
 set unit [string trim [concat $::env(DESIGN_NAME) \
