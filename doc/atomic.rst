@@ -135,7 +135,10 @@ entry therefore need no free entry beyond the reservations of the atomics in fli
 atomic at C would open an entry is judged as if it did not run in place, because the in-place
 decision comes from the tag lookup at C and would put the tag compare and the wave's epoch on the
 arbiter's path at A. A workgroup atomic that runs in place can thus hold back an atomic at A for
-one cycle when a single entry is left.
+one cycle when a single entry is left. The free entries are counted in a register that falls when
+an entry opens and rises on an entry's first write-data beat, and whether the line's entry takes
+the atomic's opcode is compared at T, like the line, so that neither the entry states nor the
+opcode's fanout sit in front of the arbiter.
 
 Accumulation timing
 ~~~~~~~~~~~~~~~~~~~

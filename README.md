@@ -174,42 +174,45 @@ of its own, so that Yosys optimizes one unit at a time and flattens only what is
 whole netlist is then timed at the slow corner before placement, at 2,222 ps on data pins, so
 paths from unit to unit are timed too. The report gives cells, flops, area and macros per unit,
 the worst paths overall, the worst path ending in each unit, the worst paths between units and
-the combining accumulate path of design review DR-13. The run took 44 minutes at 2.5 GB of memory.
+the combining accumulate path of design review DR-13. The run took 43 minutes at 2.5 GB of memory.
 
 | Unit | Module | Cells | Flops | Area | Macros | Worst slack of paths ending in it |
 | --- | --- | --- | --- | --- | --- | --- |
-| `u_tag_pipe` | `al1_tag_pipe` | 16,665 | 4,103 | 4,570.5 um2 | 8 | -16.4 ps |
-| `u_epoch_mgr` | `al1_epoch_mgr` | 4,607 | 461 | 589.1 um2 | 0 | +339.5 ps |
-| `u_mshr` | `al1_mshr` | 32,182 | 4,034 | 4,306.3 um2 | 0 | +393.6 ps |
-| `u_data_banks` | `al1_data_banks` | 51,045 | 4,424 | 28,379.4 um2 | 8 | +537.3 ps |
-| `u_ret_path` | `al1_ret_path` | 32,369 | 5,621 | 9,368.8 um2 | 17 | +92.8 ps |
-| `u_store_path` | `al1_store_path` | 100,227 | 12,229 | 12,870.8 um2 | 2 | +16.8 ps |
-| `u_link` | `al1_link` | 43,921 | 9,090 | 6,591.5 um2 | 0 | +229.0 ps |
-| `u_atomic` | `al1_atomic` | 219,561 | 29,701 | 27,796.9 um2 | 0 | +176.8 ps |
-| `u_regs` | `al1_regs` | 2,161 | 390 | 330.0 um2 | 0 | -34.5 ps |
-| top level | `al1_top` | 2,074 | 0 | 186.5 um2 | 0 | +98.6 ps (outputs) |
-| whole design | | 504,812 | 70,053 | 94,989.8 um2 | 35 | -34.5 ps |
+| `u_tag_pipe` | `al1_tag_pipe` | 16,797 | 4,103 | 4,576.3 um2 | 8 | +304.5 ps |
+| `u_epoch_mgr` | `al1_epoch_mgr` | 4,607 | 461 | 589.1 um2 | 0 | +409.8 ps |
+| `u_mshr` | `al1_mshr` | 32,182 | 4,034 | 4,306.3 um2 | 0 | +289.7 ps |
+| `u_data_banks` | `al1_data_banks` | 51,045 | 4,424 | 28,379.4 um2 | 8 | +473.5 ps |
+| `u_ret_path` | `al1_ret_path` | 32,369 | 5,621 | 9,368.8 um2 | 17 | +34.7 ps |
+| `u_store_path` | `al1_store_path` | 100,007 | 12,229 | 12,864.9 um2 | 2 | +14.2 ps |
+| `u_link` | `al1_link` | 43,921 | 9,090 | 6,591.5 um2 | 0 | +116.3 ps |
+| `u_atomic` | `al1_atomic` | 217,341 | 29,722 | 27,773.2 um2 | 0 | +182.7 ps |
+| `u_regs` | `al1_regs` | 2,129 | 404 | 333.8 um2 | 0 | +513.8 ps |
+| top level | `al1_top` | 2,074 | 0 | 186.5 um2 | 0 | +168.4 ps (outputs) |
+| whole design | | 502,472 | 70,088 | 94,969.9 um2 | 35 | +14.2 ps |
 
 Area is that of the cells and macros. Flops count every sequential cell.
 
-The worst slack is -34.5 ps, with 10 failing endpoints and a total negative slack of -152.8 ps
-(`make synth`). Every failing path starts at the entry states of the combining buffer, whose count
-of free entries decides the combining availability at A. From the arbiter it goes either into the
-sweeper's grant, the epoch manager's event output and an event counter of the register block, or
-into the address pins of the tag arrays through the sweeper's read. The worst path between units
-that meets timing goes the same way into the release queues of the write tracking (+16.8 ps). The
-combining accumulate path of design review DR-13 has +669.0 ps.
+Timing is met before placement with a worst slack of +14.2 ps and no failing endpoint (`make
+synth`). The worst paths start at the operation register of stage C, read the wave's acquire
+epoch from the epoch manager, go through the tag compare and the in-place decision of a
+workgroup atomic, and end in the per-wave outstanding-write counters of the write tracking. The
+combining accumulate path of design review DR-13 has +535.1 ps.
 
-The first complete run, on the design before the change of the next paragraph, had a worst slack
-of -675.5 ps with 2,716 failing endpoints (`make synth`). Every failing path started at the
-operation register of stage C, read the wave's acquire epoch, went through the tag compare and the
-in-place decision of a workgroup atomic into the combining buffer's availability at A, and from
-the arbiter into the reservations of every unit, the event counters and `req_ready_o`. The
-availability now counts the entry that the atomic at C may open as if the atomic did not run in
-place, which takes the tag lookup off the arbiter's path. A workgroup atomic that runs in place
-can then hold back an atomic at A for one cycle when a single combining entry is left.
+Four complete runs led there, each on the design of its time:
 
-Reading the design took 27 minutes in the earlier attempts, nearly all of it in the store path,
+| Run | Worst slack | Failing endpoints | Where the failing paths ran | Change that followed |
+| --- | --- | --- | --- | --- |
+| 1 | -675.5 ps | 2,716 | stage C tag compare and in-place decision into the combining availability at A, then the arbiter's grants into every unit | The availability counts the entry that the atomic at C may open as if the atomic did not run in place. |
+| 2 | -34.5 ps | 10 | combining entry states through the count of free entries and the arbiter into two event counters and the tag arrays' address pins | The count of free entries is a register that moves with each opened and each freed entry, and the event counters take their events through a register. |
+| 3 | -24.8 ps | 2 | opcode of the operation at C, buffered in a chain across its fanout, through the per-entry opcode compare into the availability and on into the release queues | Each entry's opcode is compared at T, like its line, and the result kept in a flop. |
+| 4 | +14.2 ps | 0 | none | |
+
+The first change lets a workgroup atomic that runs in place hold back an atomic at A for one
+cycle when a single combining entry is left. The second and third change no decision of the
+unit, which the assertions `FreeCountStale` and `FitStale` check in every test. Event counters
+now add an event one cycle after it is reported (see the register reference).
+
+Reading the design took 27 minutes in the earliest attempts, nearly all of it in the store path,
 whose write-combining data was written byte by byte into an entry chosen by a signal. Each entry
 is now written in a process of its own with constant byte positions, and `make synth` reads the
 design in under a minute.
@@ -236,8 +239,8 @@ of source lines, outside any make target, so those runs give no figure here.
 
 | Unit | Cells | Flops | What takes the cells |
 | --- | --- | --- | --- |
-| `al1_atomic` | 219,561 | 29,701 | the combining entry data (16 lines in flops) and its byte-masked write, then the two line-wide 16-to-1 reads of that data (the accumulate read at D and the read for the write-data channel and its staging register), then the line-wide ALU, the entry control with its byte and wave masks, and the returning-atomic tag table |
-| `al1_store_path` | 100,227 | 12,229 | the write-combining entry data (8 lines in flops) written by byte from the store at C and the in-place result at E and read by half line, then the write tracking, release queues and per-wave counters |
+| `al1_atomic` | 217,341 | 29,722 | the combining entry data (16 lines in flops) and its byte-masked write, then the two line-wide 16-to-1 reads of that data (the accumulate read at D and the read for the write-data channel and its staging register), then the line-wide ALU, the entry control with its byte and wave masks, and the returning-atomic tag table |
+| `al1_store_path` | 100,007 | 12,229 | the write-combining entry data (8 lines in flops) written by byte from the store at C and the in-place result at E and read by half line, then the write tracking, release queues and per-wave counters |
 | `al1_data_banks` | 51,045 | 4,424 | the in-place ALU across the line (a beat of all four slices), then the line-wide stage registers at D, E and W, the store-byte merge and the fill and result selects, and the hold registers of the eight RAM wrappers |
 | `al1_link` | 43,921 | 9,090 | the response lines (6 lines in flops) with their half-line write and line-wide read, then the outbound queue, the link tags, credits and write-data registers |
 
