@@ -84,6 +84,9 @@ module tb_l2_model
   bit                         in_order_rsp = 1'b0;
   int unsigned                credit_delay_lo = 0;
   int unsigned                credit_delay_hi = 0;
+  bit                         wd_delay_own = 1'b0;
+  int unsigned                wd_delay_lo = 0;
+  int unsigned                wd_delay_hi = 0;
   int unsigned                rsp_gap_permille = 0;
   int unsigned                read_error_permille = 0;
   int unsigned                ack_error_permille = 0;
@@ -156,6 +159,13 @@ module tb_l2_model
   task automatic set_credit_delay(int lo, int hi);
     credit_delay_lo = (lo < 0) ? 0 : lo;
     credit_delay_hi = (hi < int'(credit_delay_lo)) ? credit_delay_lo : hi;
+  endtask
+
+  // write-data credits on a delay of their own; a negative lo follows the request channel again
+  task automatic set_wd_credit_delay(int lo, int hi);
+    wd_delay_own = lo >= 0;
+    wd_delay_lo  = (lo < 0) ? 0 : lo;
+    wd_delay_hi  = (hi < int'(wd_delay_lo)) ? wd_delay_lo : hi;
   endtask
 
   task automatic set_rsp_gap_rate(int permille);
@@ -449,7 +459,8 @@ module tb_l2_model
 
     if (l1_wd_credits == 0) violation("write-data beat sent without a credit");
     else l1_wd_credits--;
-    wd_credit_due.push_back(cycle + cycle_t'(pick(credit_delay_lo, credit_delay_hi)));
+    wd_credit_due.push_back(cycle + cycle_t'(wd_delay_own ? pick(wd_delay_lo, wd_delay_hi) :
+                                              pick(credit_delay_lo, credit_delay_hi)));
 
     if (awaiting_data.size() == 0) begin
       violation("write data without a matching request");

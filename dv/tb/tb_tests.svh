@@ -709,6 +709,7 @@ endtask
 `include "tb_tests_cover.svh"
 `include "tb_tests_release.svh"
 `include "tb_tests_corner.svh"
+`include "tb_tests_wc.svh"
 
 initial begin
   rst_n = 1'b1;

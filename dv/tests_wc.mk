@@ -1,0 +1,1 @@
+WC_TESTS := wc_merge wc_line_byte wc_inplace wc_wd_backpressure wc_reset
