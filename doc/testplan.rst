@@ -426,6 +426,62 @@ times for requests and 37 times for write data on the small build, and 41 and 35
 large build. An acknowledgement took the L2's last response credit in a cycle with a credit
 returned 157 times on the small build and 193 times on the large build.
 
+Write-combining tests
+---------------------
+
+These top-level tests aim at the data path of the write-combining buffer: merges by byte mask,
+every cause that closes an entry, the in-place write-through, write data that wait for credits,
+and entries that a reset discards. They run on both builds, every load, write message and final
+line is checked by the reference model, and each test adds the checks at the link given below.
+The L2 model can return write-data credits on a delay of its own for them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Traffic and checks
+   * - ``wc_merge``
+     - Bursts of 6 to 30 stores with byte, word and random masks into one line from four waves.
+       The entry must stay open for 40 cycles and then leave as exactly one ``LINK_WRITE`` when a
+       load of another wave, a load of a merged wave or a release of a merged wave meets it. A
+       release of a wave outside the entry must leave it open. Lines are opened one at a time up
+       to two beyond ``WcEntries``. No entry may leave while ``WcEntries - 2`` are open, at least
+       the surplus must leave before any release, and the messages must come in opening order.
+       With ``WC_TIMEOUT`` at 20, 45 and 90 and merges up to 12 cycles before it, the line must
+       leave as one message 0 to 48 cycles after the timeout. Random store bursts then run over
+       more lines than entries with every timeout from 8 to 1,000 cycles, loads of every scope,
+       releases, acquires and remote writes, and there must be fewer write messages than
+       stores.
+   * - ``wc_line_byte``
+     - Full-line stores and single-byte stores of three waves interleaved on resident and other
+       lines, with loads of the writing wave and of other waves between them at gaps of zero to
+       three cycles, a device or system acquire and load, a system load and a release. Then random
+       traffic of the same kinds over six lines, half of them resident at the start.
+   * - ``wc_inplace``
+     - Workgroup atomics of every opcode and width, one in four returning, on resident lines with
+       zero to three combined stores pending, each followed in the next cycle by a store of
+       another wave to the atomic's lanes or other bytes, a second in-place atomic and a store, a
+       load or a release. Every line is resident and fresh for every wave, so no ``LINK_REDUCE``
+       or ``LINK_ATOMIC`` may reach the link. Then, on a fresh line, an in-place atomic behind a
+       store burst is met zero to three cycles later by a load of a wave that acquired after the
+       fill, a device reduction, a release or a store of another wave.
+   * - ``wc_wd_backpressure``
+     - Store bursts, loads of every scope from other waves, releases and acquires while the L2
+       returns write-data credits after 200 to 400 cycles, 20 to 40, 0 to 12 and a fixed 60,
+       with request credits back within two cycles. Write data must wait with no credit left for
+       at least 100 cycles in each of the first two phases. Then, while a line's message waits
+       for its data, new stores of that line open a second entry and a load of another wave
+       pushes it, and the line must leave in at least two messages.
+   * - ``wc_reset``
+     - Twelve resets in mid-traffic of store bursts, loads, in-place atomics, releases and
+       acquires, with long or short timeouts and, in every third round, write-data credits on a
+       10 to 40 cycle delay. A store of one to three bytes to a line that had stores pending is
+       offered through the reset and must be taken in the first cycle after it. It is followed
+       by sparse stores and loads of other waves on the same lines, so that bytes left in an
+       entry from before the reset would reach the L2 or a load. At least six resets must find
+       stores that the L2 had not performed, and one must find write data waiting.
+
 Event counter wrap
 ------------------
 
