@@ -459,8 +459,8 @@ module tb_l2_model
 
     if (l1_wd_credits == 0) violation("write-data beat sent without a credit");
     else l1_wd_credits--;
-    wd_credit_due.push_back(cycle + cycle_t'(wd_delay_own ? pick(wd_delay_lo, wd_delay_hi) :
-                                              pick(credit_delay_lo, credit_delay_hi)));
+    wd_credit_due.push_back(cycle + cycle_t'(wd_delay_own ? pick(wd_delay_lo, wd_delay_hi) : pick(
+                            credit_delay_lo, credit_delay_hi)));
 
     if (awaiting_data.size() == 0) begin
       violation("write data without a matching request");

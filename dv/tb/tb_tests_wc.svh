@@ -13,7 +13,9 @@ end
 // one byte, one word, a few words, random bytes, sparse bytes or the whole line, never empty
 function automatic byte_mask_t wc_mask();
   byte_mask_t mask;
-  case ($urandom_range(5, 0))
+  case ($urandom_range(
+      5, 0
+  ))
     0: mask = byte_mask_t'(1) << $urandom_range(LineBytes - 1, 0);
     1: mask = lane_bytes(lane_mask_t'(1) << $urandom_range(LineWords - 1, 0));
     2: mask = lane_bytes(lane_mask_t'($urandom()));
@@ -77,7 +79,7 @@ task automatic wc_test_merge();
 
   // merges, then a load of another wave, a load of a merged wave or a release
   for (int unsigned round = 0; round < 9; round++) begin
-    line_addr_t l = fresh_line();
+    line_addr_t  l = fresh_line();
     int unsigned stores = 6 + 3 * round;
     from = release_link_log.size();
     for (int unsigned n = 0; n < stores; n++) void'(send_store(wc_wave(n % 4), l, wc_mask()));
@@ -94,8 +96,14 @@ task automatic wc_test_merge();
     wait_quiet();
     wait_cycles(40);
     if (wc_msgs(LINK_WRITE, l, from) != 1) begin
-      u_ref.fail($sformatf("merge round %0d: %0d stores left in %0d WRITE messages, expected one",
-                           round, stores, wc_msgs(LINK_WRITE, l, from)));
+      u_ref.fail($sformatf(
+                 "merge round %0d: %0d stores left in %0d WRITE messages, expected one",
+                 round,
+                 stores,
+                 wc_msgs(
+                     LINK_WRITE, l, from
+                 )
+                 ));
     end
     wc_settle();
   end
@@ -138,22 +146,34 @@ task automatic wc_test_merge();
     for (int i = from; i < release_link_log.size(); i++) begin
       if (release_link_log[i].kind != LINK_WRITE) continue;
       if (seen >= lines.size() || release_link_log[i].line != lines[seen]) begin
-        u_ref.fail($sformatf("full buffer: WRITE %0d went to line %h, expected the oldest entry",
-                             seen, release_link_log[i].line));
+        u_ref.fail($sformatf(
+                   "full buffer: WRITE %0d went to line %h, expected the oldest entry",
+                   seen,
+                   release_link_log[i].line
+                   ));
       end
       seen++;
     end
     $display("full buffer round %0d: %0d of %0d lines left before any release", round, seen,
              lines.size());
     if (seen < 2 + round) begin
-      u_ref.fail($sformatf("full buffer: %0d entries left for %0d lines on %0d entries", seen,
-                           lines.size(), ReleaseWcEntries));
+      u_ref.fail($sformatf(
+                 "full buffer: %0d entries left for %0d lines on %0d entries",
+                 seen,
+                 lines.size(),
+                 ReleaseWcEntries
+                 ));
     end
     wc_settle();
     foreach (lines[i]) begin
       if (wc_msgs(LINK_WRITE, lines[i], from) != 1) begin
-        u_ref.fail($sformatf("full buffer: line %0d left in %0d WRITE messages", i, wc_msgs(
-                             LINK_WRITE, lines[i], from)));
+        u_ref.fail($sformatf(
+                   "full buffer: line %0d left in %0d WRITE messages",
+                   i,
+                   wc_msgs(
+                       LINK_WRITE, lines[i], from
+                   )
+                   ));
       end
     end
   end
@@ -180,16 +200,28 @@ task automatic wc_test_merge();
     wait_cycles(20);
     if (found < 0 || release_link_log[found].at - start < timeout ||
         release_link_log[found].at - start > timeout + ReleaseCloseSlack ||
-        wc_msgs(LINK_WRITE, l, from) != 1) begin
-      u_ref.fail($sformatf("WC_TIMEOUT %0d: %0d WRITE messages, first %0d cycles after opening",
-                           timeout, wc_msgs(LINK_WRITE, l, from),
-                           found < 0 ? -1 : release_link_log[found].at - start));
+        wc_msgs(
+            LINK_WRITE, l, from
+        ) != 1) begin
+      u_ref.fail($sformatf(
+                 "WC_TIMEOUT %0d: %0d WRITE messages, first %0d cycles after opening",
+                 timeout,
+                 wc_msgs(
+                     LINK_WRITE, l, from
+                 ),
+                 found < 0 ? -1 : release_link_log[found].at - start
+                 ));
     end
     wc_burst(l, 2, 2);
     wc_settle();
     if (wc_msgs(LINK_WRITE, l, from) != 2) begin
-      u_ref.fail($sformatf("WC_TIMEOUT %0d: stores after the timeout left in %0d messages",
-                           timeout, wc_msgs(LINK_WRITE, l, from) - 1));
+      u_ref.fail($sformatf(
+                 "WC_TIMEOUT %0d: stores after the timeout left in %0d messages",
+                 timeout,
+                 wc_msgs(
+                     LINK_WRITE, l, from
+                 ) - 1
+                 ));
     end
   end
 
@@ -208,7 +240,7 @@ task automatic wc_test_merge();
       for (int unsigned n = 0; n < (Large ? 400 : 300); n++) begin
         int unsigned kind = $urandom_range(99, 0);
         int unsigned w = $urandom_range(waves_used - 1, 0);
-        line_addr_t l = pool[$urandom_range(pool.size()-1, 0)];
+        line_addr_t  l = pool[$urandom_range(pool.size()-1, 0)];
         while (u_coal.queued() > 6) @(posedge clk);
         if (kind < 55) wc_burst(l, $urandom_range(6, 1), waves_used);
         else if (kind < 72) void'(send_load(w, l, wc_mask(), kind < 60 ? SCOPE_SYS : SCOPE_DEV));
@@ -246,7 +278,7 @@ task automatic wc_test_line_byte();
   for (int unsigned resident = 0; resident < 2; resident++) begin
     for (int unsigned gap = 0; gap < 4; gap++) begin
       for (int unsigned variant = 0; variant < 4; variant++) begin
-        line_addr_t l = fresh_line();
+        line_addr_t  l = fresh_line();
         int unsigned a = wc_wave(variant);
         int unsigned b = wc_wave(variant + 1);
         int unsigned c = wc_wave(variant + 2);
@@ -286,7 +318,7 @@ task automatic wc_test_line_byte();
     for (int unsigned n = 0; n < (Large ? 600 : 450); n++) begin
       int unsigned kind = $urandom_range(99, 0);
       int unsigned w = $urandom_range(waves_used - 1, 0);
-      line_addr_t l = pool[$urandom_range(pool.size()-1, 0)];
+      line_addr_t  l = pool[$urandom_range(pool.size()-1, 0)];
       while (u_coal.queued() > 5) @(posedge clk);
       if (kind < 22) begin
         void'(send_store(w, l, '1));
@@ -340,15 +372,45 @@ task automatic wc_test_inplace();
       lane_mask_t lanes = sparse_lanes();
       while (u_coal.queued() > 4) @(posedge clk);
       repeat ($urandom_range(3, 0)) void'(send_store(a, l, wc_mask()));
-      void'(send_atomic(b, l, atomic_mask(wide, lanes), amo_e'($urandom_range(7, 0)), wide,
-                        $urandom_range(3, 0) == 0, SCOPE_WG, atomic_operands(wide)));
+      void'(send_atomic(
+          b,
+          l,
+          atomic_mask(
+              wide, lanes
+          ),
+          amo_e'($urandom_range(
+              7, 0
+          )),
+          wide,
+          $urandom_range(
+              3, 0
+          ) == 0,
+          SCOPE_WG,
+          atomic_operands(
+              wide)
+      ));
       atomics++;
-      case ($urandom_range(4, 0))
+      case ($urandom_range(
+          4, 0
+      ))
         0: void'(send_store(c, l, atomic_mask(wide, lanes)));
         1: void'(send_store(c, l, wc_mask()));
         2: begin
-          void'(send_atomic(c, l, atomic_mask(wide, lanes), amo_e'($urandom_range(7, 0)), wide,
-                            1'b0, SCOPE_WG, atomic_operands(wide)));
+          void'(send_atomic(
+              c,
+              l,
+              atomic_mask(
+                  wide, lanes
+              ),
+              amo_e'($urandom_range(
+                  7, 0
+              )),
+              wide,
+              1'b0,
+              SCOPE_WG,
+              atomic_operands(
+                  wide)
+          ));
           atomics++;
           void'(send_store(a, l, wc_bytes(2)));
         end
@@ -361,8 +423,10 @@ task automatic wc_test_inplace();
     foreach (pool[i]) begin
       int unsigned sent = wc_msgs(LINK_REDUCE, pool[i], from) + wc_msgs(LINK_ATOMIC, pool[i], from);
       if (sent != 0) begin
-        u_ref.fail($sformatf("round %0d: %0d workgroup atomics on resident line %h went to L2",
-                             round, sent, pool[i]));
+        u_ref.fail(
+            $sformatf(
+            "round %0d: %0d workgroup atomics on resident line %h went to L2", round, sent, pool[i]
+            ));
       end
     end
     wc_settle();
@@ -382,13 +446,26 @@ task automatic wc_test_inplace();
     void'(send_acquire(1));
     wait_quiet();
     wc_burst(x, $urandom_range(3, 1), 3);
-    void'(send_atomic(0, x, atomic_mask(wide, lanes), amo_e'(round % 8), wide, round[3], SCOPE_WG,
-                      atomic_operands(wide)));
+    void'(send_atomic(
+        0,
+        x,
+        atomic_mask(
+            wide, lanes
+        ),
+        amo_e'(round % 8),
+        wide,
+        round[3],
+        SCOPE_WG,
+        atomic_operands(
+            wide)
+    ));
     if (gap > 0) wait_cycles(gap);
     case (round / 8)
       0: void'(send_load(1, x));
-      1: void'(send_atomic(1, x, atomic_mask(wide, lanes), AMO_ADD, wide, 1'b0, SCOPE_DEV,
-                           atomic_operands(wide)));
+      1:
+      void'(send_atomic(
+          1, x, atomic_mask(wide, lanes), AMO_ADD, wide, 1'b0, SCOPE_DEV, atomic_operands(wide)
+      ));
       2: void'(send_release(0));
       3: begin
         void'(send_store(2, x, atomic_mask(wide, lanes)));
@@ -426,7 +503,7 @@ task automatic wc_test_wd_backpressure();
     for (int unsigned n = 0; n < steps[phase]; n++) begin
       int unsigned kind = $urandom_range(99, 0);
       int unsigned w = $urandom_range(waves_used - 1, 0);
-      line_addr_t l = pool[$urandom_range(pool.size()-1, 0)];
+      line_addr_t  l = pool[$urandom_range(pool.size()-1, 0)];
       while (u_coal.queued() > 6) @(posedge clk);
       if (kind < 60) wc_burst(l, $urandom_range(4, 1), waves_used);
       else if (kind < 78) void'(send_load(w, l, wc_mask()));
@@ -441,8 +518,12 @@ task automatic wc_test_wd_backpressure();
     $display("write-data delay %0d to %0d: %0d cycles with data waiting and no credit",
              delay_lo[phase], delay_hi[phase], wc_wd_starved - starved);
     if (phase < 2 && wc_wd_starved - starved < 100) begin
-      u_ref.fail($sformatf("write-data delay %0d to %0d: data waited for a credit in only %0d cycles",
-                           delay_lo[phase], delay_hi[phase], wc_wd_starved - starved));
+      u_ref.fail($sformatf(
+                 "write-data delay %0d to %0d: data waited for a credit in only %0d cycles",
+                 delay_lo[phase],
+                 delay_hi[phase],
+                 wc_wd_starved - starved
+                 ));
     end
   end
 
@@ -462,7 +543,9 @@ task automatic wc_test_wd_backpressure();
     void'(send_store(1, l, wc_mask()));
     void'(send_release(0));
     start = u_ref.cycle;
-    while (release_link_find(LINK_WRITE, l, from) < 0 && u_ref.cycle - start < 500) begin
+    while (release_link_find(
+        LINK_WRITE, l, from
+    ) < 0 && u_ref.cycle - start < 500) begin
       @(posedge clk);
     end
     wait_cycles(round % 4);
@@ -476,8 +559,13 @@ task automatic wc_test_wd_backpressure();
     u_l2.set_wd_credit_delay(0, 2);
     wc_settle();
     if (wc_msgs(LINK_WRITE, l, from) < 2) begin
-      u_ref.fail($sformatf("round %0d: the stores after the push left in %0d WRITE messages",
-                           round, wc_msgs(LINK_WRITE, l, from)));
+      u_ref.fail($sformatf(
+                 "round %0d: the stores after the push left in %0d WRITE messages",
+                 round,
+                 wc_msgs(
+                     LINK_WRITE, l, from
+                 )
+                 ));
     end
   end
   u_l2.set_wd_credit_delay(-1, 0);
@@ -490,6 +578,7 @@ task automatic wc_test_reset();
   line_addr_t pool[$];
   int unsigned pending_resets = 0;
   int unsigned sending_resets = 0;
+  int from;
   for (int unsigned i = 0; i < 6; i++) pool.push_back(line_at(56 + i % 3, 80 + i));
   for (int unsigned round = 0; round < 12; round++) begin
     req_t first;
@@ -512,8 +601,21 @@ task automatic wc_test_reset();
       if (kind < 55) wc_burst(l, $urandom_range(4, 1), waves_used);
       else if (kind < 70) void'(send_load(w, l, wc_mask()));
       else if (kind < 80) begin
-        void'(send_atomic(w, l, atomic_mask(wide, sparse_lanes()), amo_e'($urandom_range(7, 0)),
-                          wide, 1'b0, SCOPE_WG, atomic_operands(wide)));
+        void'(send_atomic(
+            w,
+            l,
+            atomic_mask(
+                wide, sparse_lanes()
+            ),
+            amo_e'($urandom_range(
+                7, 0
+            )),
+            wide,
+            1'b0,
+            SCOPE_WG,
+            atomic_operands(
+                wide)
+        ));
       end else if (kind < 88) void'(send_release(w));
       else if (kind < 92) void'(send_acquire(w));
       else wait_cycles($urandom_range(6, 1));
@@ -539,15 +641,37 @@ task automatic wc_test_reset();
     u_l2.set_wd_credit_delay(-1, 0);
     for (int unsigned n = 0; n < 24; n++) begin
       int unsigned w = $urandom_range(waves_used - 1, 0);
-      line_addr_t l = pool[(round + n / 4) % pool.size()];
+      line_addr_t  l = pool[(round+n/4)%pool.size()];
       if (n % 4 == 3) void'(send_load(w, l, n % 8 == 3 ? '1 : wc_mask()));
       else void'(send_store(w, l, n % 4 == 0 ? wc_mask() : wc_bytes($urandom_range(3, 1))));
     end
     wc_settle();
+
+    // every entry is free again, so the buffer is not full with all but two of them open
+    set_timeouts(WcTimeoutLong, 64);
+    from = release_link_log.size();
+    for (int unsigned i = 0; i < ReleaseWcEntries - 2; i++) begin
+      void'(send_store(wc_wave(i), fresh_line(), wc_mask()));
+      wait_quiet();
+      wait_cycles(4);
+    end
+    wait_cycles(30);
+    if (wc_kind_count(LINK_WRITE, from) != 0) begin
+      u_ref.fail($sformatf(
+                 "reset %0d: an entry left with %0d of %0d entries open",
+                 round,
+                 ReleaseWcEntries - 2,
+                 ReleaseWcEntries
+                 ));
+    end
+    wc_settle();
   end
   if (pending_resets < 6 || sending_resets == 0) begin
-    u_ref.fail($sformatf("resets with stores pending %0d, with write data waiting %0d",
-                         pending_resets, sending_resets));
+    u_ref.fail($sformatf(
+               "resets with stores pending %0d, with write data waiting %0d",
+               pending_resets,
+               sending_resets
+               ));
   end
 endtask
 
