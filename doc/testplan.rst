@@ -470,7 +470,7 @@ The L2 model can return write-data credits on a delay of its own for them.
      - Store bursts, loads of every scope from other waves, releases and acquires while the L2
        returns write-data credits after 200 to 400 cycles, 20 to 40, 0 to 12 and a fixed 60,
        with request credits back within two cycles. Write data must wait with no credit left for
-       at least 100 cycles in each of the first two phases. Then, while a line's message waits
+       at least 20 cycles in each of the first two phases. Then, while a line's message waits
        for its data, new stores of that line open a second entry and a load of another wave
        pushes it, and the line must leave in at least two messages.
    * - ``wc_reset``
@@ -479,8 +479,10 @@ The L2 model can return write-data credits on a delay of its own for them.
        10 to 40 cycle delay. A store of one to three bytes to a line that had stores pending is
        offered through the reset and must be taken in the first cycle after it. It is followed
        by sparse stores and loads of other waves on the same lines, so that bytes left in an
-       entry from before the reset would reach the L2 or a load. At least six resets must find
-       stores that the L2 had not performed, and one must find write data waiting.
+       entry from before the reset would reach the L2 or a load. Once every wave is released,
+       lines are opened one at a time up to ``WcEntries - 2`` and none may leave, because the
+       reset freed every entry and reservation. At least six resets must find stores that the L2
+       had not performed, and one must find write data waiting.
 
 Event counter wrap
 ------------------

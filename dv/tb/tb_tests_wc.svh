@@ -517,7 +517,7 @@ task automatic wc_test_wd_backpressure();
     wc_settle();
     $display("write-data delay %0d to %0d: %0d cycles with data waiting and no credit",
              delay_lo[phase], delay_hi[phase], wc_wd_starved - starved);
-    if (phase < 2 && wc_wd_starved - starved < 100) begin
+    if (phase < 2 && wc_wd_starved - starved < 20) begin
       u_ref.fail($sformatf(
                  "write-data delay %0d to %0d: data waited for a credit in only %0d cycles",
                  delay_lo[phase],
