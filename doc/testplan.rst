@@ -450,8 +450,8 @@ The L2 model can return write-data credits on a delay of its own for them.
        the surplus must leave before any release, and the messages must come in opening order.
        With ``WC_TIMEOUT`` at 20, 45 and 90 and merges up to 12 cycles before it, the line must
        leave as one message 0 to 48 cycles after the timeout. Random store bursts then run over
-       more lines than entries with every timeout from 8 to 1,000 cycles, loads of every scope,
-       releases, acquires and remote writes, and there must be fewer write messages than
+       more lines than entries with every timeout from 8 to 1,000 cycles, device and system
+       loads, releases, acquires and remote writes, and there must be fewer write messages than
        stores.
    * - ``wc_line_byte``
      - Full-line stores and single-byte stores of three waves interleaved on resident and other
@@ -460,14 +460,14 @@ The L2 model can return write-data credits on a delay of its own for them.
        traffic of the same kinds over six lines, half of them resident at the start.
    * - ``wc_inplace``
      - Workgroup atomics of every opcode and width, one in four returning, on resident lines with
-       zero to three combined stores pending, each followed in the next cycle by a store of
+       zero to three combined stores pending, each followed directly by a store of
        another wave to the atomic's lanes or other bytes, a second in-place atomic and a store, a
        load or a release. Every line is resident and fresh for every wave, so no ``LINK_REDUCE``
        or ``LINK_ATOMIC`` may reach the link. Then, on a fresh line, an in-place atomic behind a
        store burst is met zero to three cycles later by a load of a wave that acquired after the
        fill, a device reduction, a release or a store of another wave.
    * - ``wc_wd_backpressure``
-     - Store bursts, loads of every scope from other waves, releases and acquires while the L2
+     - Store bursts, device and system loads, releases and acquires while the L2
        returns write-data credits after 200 to 400 cycles, 20 to 40, 0 to 12 and a fixed 60,
        with request credits back within two cycles. Write data must wait with no credit left for
        at least 20 cycles in each of the first two phases. Then, while a line's message waits
@@ -483,6 +483,38 @@ The L2 model can return write-data credits on a delay of its own for them.
        lines are opened one at a time up to ``WcEntries - 2`` and none may leave, because the
        reset freed every entry and reservation. At least six resets must find stores that the L2
        had not performed, and one must find write data waiting.
+
+All five passed at seed 1 on both builds, each in 8 to 17 s on the large build and 5 to 10 s on
+the small one. Each of these faults, planted in a copy of ``al1_store_path``, made the tests named
+fail at seed 1 on the small build. Where a test failed on an assertion of the store path rather
+than on a check of the testbench, the assertion is named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Fault
+     - Tests that failed
+   * - a merge replaces the entry's byte mask with that of the merging store
+     - all five
+   * - a merge writes every byte of the store data, not only the enabled ones
+     - all five
+   * - an opened entry keeps the byte mask of the previous use of its slot
+     - all five
+   * - the in-place result is written through on the bytes outside the atomic's mask
+     - ``wc_inplace``, ``wc_reset``
+   * - an open entry closes on ``CMB_TIMEOUT`` instead of ``WC_TIMEOUT``
+     - ``wc_merge``
+   * - a full buffer closes its oldest closed entry instead of its oldest open one
+     - all five, on ``ReservedBeyondFree`` in ``wc_merge`` and ``OneUnpushedPerLine`` in the
+       others
+   * - the end of any write message frees every entry
+     - all five, on ``WdDoneOnPushed`` in ``wc_inplace`` and ``SentWriteOnPushed`` in
+       ``wc_wd_backpressure``
+
+A fault that never marks an entry written through by an in-place atomic as data-pending passed
+all five tests on the large build. It may be equivalent at the ports in the present pipeline,
+which has not been analysed, and it has not been run on the small build.
 
 Event counter wrap
 ------------------
