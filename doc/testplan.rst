@@ -485,8 +485,9 @@ The L2 model can return write-data credits on a delay of its own for them.
        had not performed, and one must find write data waiting.
 
 All five passed at seed 1 on both builds, each in 8 to 17 s on the large build and 5 to 10 s on
-the small one. Each of these faults, planted in a copy of ``al1_store_path``, made the tests named
-fail at seed 1 on the small build. Where a test failed on an assertion of the store path rather
+the small one. The faults below are deliberate test bugs, each planted in a copy of
+``al1_store_path`` and never in the product, and each made the tests named fail at seed 1 on the
+small build. Where a test failed on an assertion of the store path rather
 than on a check of the testbench, the assertion is named.
 
 .. list-table::
