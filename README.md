@@ -222,9 +222,18 @@ The lane ALU computes each 64-bit pair once for both widths, with one adder whos
 halves, the low half's result deciding between equal high halves in 64-bit operations. It runs
 across the line in the atomic unit and across a bank beat in the data banks.
 
-With this ALU, `make synth` gives `al1_atomic` 219,561 cells and `al1_data_banks` 51,045. No
-run of `make synth` completed with the earlier ALU, so there is no figure from it to compare (see
-Known issues). Both ALUs were checked against the testbench models of `tb_al1_amo_alu` and
+`make synth` was run on the present design and on a copy of it with the earlier ALU, which
+computed each pair as one 64-bit and two 32-bit operations and then picked one:
+
+| Unit | Earlier ALU | Present ALU |
+| --- | --- | --- |
+| `al1_atomic` | 225,204 cells, 28,518.7 um2 | 217,341 cells, 27,773.2 um2 |
+| `al1_data_banks` | 59,480 cells, 29,333.3 um2 | 51,045 cells, 28,379.4 um2 |
+| whole design | 519,455 cells, 96,553.7 um2 | 502,472 cells, 94,969.9 um2 |
+| combining accumulate path (DR-13) | +716.7 ps | +535.1 ps |
+
+The shared adder is deeper than the three parallel ones it replaced, so the accumulate path lost
+182 ps of its margin. Both ALUs were checked against the testbench models of `tb_al1_amo_alu` and
 `tb_al1_atomic`.
 
 The write tracking's invalidate queue holds two entries instead of one per write tag, because
