@@ -407,15 +407,16 @@ the guard is needed.
   slots at A, so one write port is enough (reasoned from the RTL, not checked by an assertion). The move needs a byte write mask through the RAM
   wrapper and one more register stage where the link takes write data, and it has not been made.
 - The hot-counter figures with remote units went down, from 184.1 to 182.6 lane operations per
-  message on the large build and from 178.0 to 174.8 on the small one (`make test`, seed 1), while
-  the plain hot counter went up (181.3 to 181.7, 180.2 to 180.4). The plain test still gave its
-  earlier figures on the design before the return entries moved into a RAM, which suggests that
-  the new return timing moved the random traffic of these tests, but the cause of the lower
-  figures has not been studied. Every figure is far above the target of 8.
-- No `make synth` run completed with the earlier lane ALU, so its cells in `al1_atomic` and
-  `al1_data_banks` are known only from the synthesis step of a unit layout run (224,681 cells for
-  `al1_atomic`, `make pnr PNR_UNIT=al1_atomic PNR_MAX_CELLS=0`), where the unit is synthesized
-  alone. `al1_data_banks` had no such run.
+  message on the large build and from 178.0 to 174.8 on the small one (`make test`, seed 1), when
+  the return entries moved into a RAM, while the plain hot counter went up (181.3 to 181.7,
+  180.2 to 180.4). The design combines as before: the tests sent exactly 61 and 31 `LINK_REDUCE`
+  messages before and after, and only the random lane masks changed. The macro models fill
+  their outputs from `$urandom()` in every cycle without a read, from the same stream as the
+  stimulus and the L2 model, so the added register file shifted the traffic of every random
+  test. The old design with one more register-file model in the testbench gave the new figures
+  exactly. Over seeds 1 to 5 the figures moved both ways within the spread between seeds. The
+  macro models do not yet have a generator of their own, so a change in the number or use of
+  the RAMs still moves the random traffic and the measured figures.
 - The reference model expects the data error of a returning atomic to be reported like a failed
   write, timed from the last beat of its response or from the credited beat that cut it off. It
   cannot tell which wave is owed the error of an atomic response that completes with the error
