@@ -53,3 +53,7 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
+
+# Hold repair before routing aims 20 ps past zero, because detailed routing moved a register to
+# register-file hold path of the tag pipe from met to -0.4 ps at the fast corner.
+export HOLD_SLACK_MARGIN = 20
