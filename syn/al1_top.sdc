@@ -17,6 +17,7 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 # any neighbour sees.
 set insertion_delays {
   al1_tag_pipe 245
+  al1_ret_path 379
 }
 
 set unit [string trim [concat $::env(DESIGN_NAME) \

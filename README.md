@@ -265,7 +265,7 @@ array read a whole line at a time needs 16 macros side by side however few lines
 | write tracking table | `al1_wr_track` | 64 x 107 bits | 1 read, 1 write | 2 `fakeregfile_64x64` | |
 | return entry lane masks and waves | `al1_ret_path` | 96 x 38 bits | 1 read, 1 write | 1 `fakeregfile_128x64` | |
 | combining entry data | `al1_atomic` | 16 lines | 2 line reads, 1 line write | flops | Design review DR-13 keeps them in registers, because the hot-counter case reads two entries and writes one in every cycle, so a RAM needs two copies of 16 macros each. |
-| write-combining entry data | `al1_store_path` | 8 lines | 1 half-line read, byte-masked writes at C and E | flops | It can move (see Known issues), but the RAM wrapper has no byte write mask yet and the link would take the write data one cycle after its request. |
+| write-combining entry data | `al1_store_path` | 2 x 8 x 512 bits | 1 beat read, 1 byte-masked write (store at C or in-place result at E) | 16 `fakeregfile_64x64` | |
 | response lines | `al1_link` | 6 lines | 1 half-line write, 1 line read | flops | Six lines would use 6 of the 64 rows of 16 macros, about the area of the flops. |
 
 ### Layout
@@ -401,11 +401,6 @@ the guard is needed.
   (219,561) are over 40,000 cells at the large build's sizes, and no run at smaller swept sizes
   has been made. The units were run in the order of the layout plan, macro units first, and the
   tag pipe's routing took the time left.
-- The write-combining entry data of the store path (8 lines in flops in the large build) could
-  move into a register-file RAM without losing a port or a cycle. A store at C and an in-place
-  atomic result at E never write the buffer in the same cycle, because both reserve their bank
-  slots at A, so one write port is enough (reasoned from the RTL, not checked by an assertion). The move needs a byte write mask through the RAM
-  wrapper and one more register stage where the link takes write data, and it has not been made.
 - The hot-counter figures with remote units went down, from 184.1 to 182.6 lane operations per
   message on the large build and from 178.0 to 174.8 on the small one (`make test`, seed 1), when
   the return entries moved into a RAM, while the plain hot counter went up (181.3 to 181.7,
