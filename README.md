@@ -97,20 +97,20 @@ one target at a time, printing the time each one took. Its last line is the coun
 
 | Target | What it does | Time |
 | --- | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on each build | 12 s |
-| `make test` | unit testbenches, then every top-level test on both builds and on two swept-parameter builds, with assertions and coverage instrumentation on | 685 s |
-| `make elab` | Yosys reads both builds side by side and checks each flattened design for latches, combinational loops and multiply driven nets (undriven nets fail `make lint`) | 15 s |
-| `make formal` | every SymbiYosys proof in `dv/formal` (see the formal proofs reference) | 160 s |
-| `make mutants` | every fault of `dv/mutants.tsv` against its test, and the eqy proofs of the faults no test can catch | 314 s |
-| `make coverage` | merges the coverage data of the last complete `make test` and checks the line, branch and cover point goals of the test plan | 7 s |
+| `make lint` | Verilator `-Wall` and slang on each build | 15 s |
+| `make test` | unit testbenches, then every top-level test on both builds and on two swept-parameter builds, with assertions and coverage instrumentation on | 829 s |
+| `make elab` | Yosys reads both builds side by side and checks each flattened design for latches, combinational loops and multiply driven nets (undriven nets fail `make lint`) | 14 s |
+| `make formal` | every SymbiYosys proof in `dv/formal` (see the formal proofs reference) | 196 s |
+| `make mutants` | every fault of `dv/mutants.tsv` against its test, and the eqy proofs of the faults no test can catch | 561 s |
+| `make coverage` | merges the coverage data of the last complete `make test` and checks the line, branch and cover point goals of the test plan | 8 s |
 | `make sweep` | the top-level epoch and random tests on every entry of `SWEEP_ALL` in `dv/tests_epoch.mk` (eight builds over epoch widths 4, 6, 12 and 16, 2 and 16 ways, 4 and 64 MSHRs, 2 and 64 wave slots), without coverage instrumentation, closed by a table of builds, tests, results and times. `SWEEP_ONLY="<entry> ..."` runs part of the list and `SWEEP_PARALLEL=` sets how many builds run side by side (outside CI) | 2,411 s for the six builds outside `make test`, one at a time |
 | `make model` | the Murphi models of the protocol and of the main pipeline under rumur (outside CI) | about 8 min |
-| `make synth` | ASAP7 synthesis of the large build with every unit of `al1_top` kept as a module, then slow-corner timing of the whole netlist before placement, reported by unit (outside CI) | 44 min |
+| `make synth` | ASAP7 synthesis of the large build with every unit of `al1_top` kept as a module, then slow-corner timing of the whole netlist before placement, reported by unit (outside CI) | 43 to 50 min |
 | `make pnr` | the stock OpenROAD flow for one unit, `PNR_UNIT=<module>` with `PNR_PARAMS="<name> <value> ..."`, to a routed layout and its sign-off checks, or with `PNR_STOP=cts` to the clock tree that gives the unit's insertion delay (outside CI) | |
 | `make gates-reset`, `make gates` | the synthesized netlist of a `make pnr` run from unknown state in Icarus, and one top-level test with that netlist in place of the unit (outside CI) | |
 
 The times of the six targets of CI were measured in one run of `.ci/run` on an 8-core machine,
-1,193 s for the six together, while a `make synth` ran beside it.
+1,623 s for the six together, while a `make synth` and a unit layout run ran beside it.
 
 `make test` takes `SEED=` (default 1), `TEST_TIMEOUT=` in seconds per test, `JOBS=` for the
 cores that the testbench builds and the tests share, and `BUILDS=`, `TESTS_LARGE=` and
@@ -155,10 +155,10 @@ in the table.
 | Acquire latency, every scope | small | at most 4 cycles | `make test` (`acquire_latency`, `dr11_acquire_miss`, `dr12_release_burst`, `epoch_window`) | 3 |
 | Acquire latency, 64 KB 2-way at 4-bit epochs | large | at most 4 cycles | `make test` (`wide_e4/dr11_acquire_miss`, `wide_e4/epoch_window`) | 3 |
 | Sweeper tag slots, 12-bit epochs, an acquire every 100 cycles | large | under 1% | `make test` (`sweep_slots`) | 0.060% |
-| Hot counter, 32 waves of device adds to one line | large | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter`) | 181.7 |
-| Hot counter, 8 waves of device adds to one line | small | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter`) | 180.4 |
-| Hot counter with remote units reducing the same words | large | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter_remote`) | 182.6 |
-| Hot counter with remote units reducing the same words | small | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter_remote`) | 174.8 |
+| Hot counter, 32 waves of device adds to one line | large | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter`) | 176.5 |
+| Hot counter, 8 waves of device adds to one line | small | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter`) | 176.5 |
+| Hot counter with remote units reducing the same words | large | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter_remote`) | 179.2 |
+| Hot counter with remote units reducing the same words | small | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter_remote`) | 173.1 |
 | Hot counter, every wave adding to all 32 words of one line, 16 rounds | large | at least 8 lane operations per L2 message | `make test` (`release_hot_wave_wide`) | 2,048 |
 | Hot counter, every wave adding to all 32 words of one line, 16 rounds | small | at least 8 lane operations per L2 message | `make test` (`release_hot_wave_wide`) | 2,048 |
 
@@ -275,11 +275,12 @@ SDC (`syn/al1_top.sdc`), with the core clock `clk_i` at 2,222 ps. The registers 
 unit's inputs and take its outputs hang on the same clock tree as its own, so the ports are timed
 against a virtual clock `clk_io` of the same period whose source latency is the unit's clock
 insertion delay, with 444 ps maximum and 44 ps minimum external delays on every port. The figure
-of a unit is the shortest clock arrival at its register and macro clock pins at the slow corner,
-read from its own tree by `make pnr PNR_UNIT=<unit> PNR_STOP=cts`, which builds the tree without
-timing repair and prints the figure. One figure serves both corners, and the fast corner's tree
-is about a third shorter, so the shortest arrival is used rather than the mean. Before placement
-the virtual clock is ideal, like the core clock.
+of a unit is the shortest clock arrival at its register and macro clock pins at the slow corner.
+The first figure is read from a tree built without timing repair by `make pnr PNR_UNIT=<unit>
+PNR_STOP=cts`, and once the unit is routed, from its routed tree, which came out about a fifth
+shorter for the tag pipe. One figure serves both corners, and the fast corner's tree is about a
+third shorter, so the shortest arrival is used rather than the mean. Before placement the
+virtual clock is ideal, like the core clock. Hold repair before routing aims 20 ps past zero.
 
 A layout run fails when the unit has no figure in the SDC, when the shortest slow-corner arrival
 of its own tree is more than 10% away from the figure, when the CTS or global route log shows
@@ -288,27 +289,41 @@ unrouted, router DRC violation or negative slack.
 
 | Unit | Parameters | Port clock latency | Cells | Cell area | Nets routed | Router DRC | WC setup / hold | BC setup / hold | Measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `al1_tag_pipe` | large build | 310 ps | 16,702, 8 macros | not routed | not routed | not routed | not routed | not routed | `make pnr PNR_UNIT=al1_tag_pipe` |
+| `al1_tag_pipe` | large build | 245 ps | 21,777, 8 macros | 5,007.0 um2 | all | 0 | +61.9 / +45.1 ps | +768.3 / -0.4 ps (1 endpoint) | `make pnr PNR_UNIT=al1_tag_pipe` |
+| `al1_tag_pipe` | large build | 310 ps | 23,516, 8 macros | 5,134.7 um2 | all | 0 | +87.3 / +38.2 ps | +771.1 / -36.5 ps (1,604 endpoints) | `make pnr PNR_UNIT=al1_tag_pipe` |
 | `al1_epoch_mgr` | large build | ideal clock | 4,921 | 601.7 um2 | all | 0 | +615.8 / +5.4 ps | +1,011.6 / +17.4 ps | `make pnr PNR_UNIT=al1_epoch_mgr` |
 | `al1_mshr` | small build (`Mshrs 16 Waves 8 EpochW 6`) | ideal clock | 7,785 | 1,034.9 um2 | all | 0 | +464.5 / +13.1 ps | +936.9 / +18.1 ps | `make pnr PNR_UNIT=al1_mshr PNR_PARAMS="Mshrs 16 Waves 8 EpochW 6"` |
 
-Cells and area leave out fill and tap cells. The epoch manager and the MSHR file were routed with
-an earlier SDC that took the port delays from the ideal clock, and have no figure in the present
-one, so neither has been laid out with it.
+Cells and area leave out fill and tap cells. Neither tag pipe run meets sign-off. The first, at
+the 310 ps of the tree built without repair, routed to a tree of 245.1 to 302.1 ps, and the
+outputs failed hold at the fast corner, where the unit's own registers are clocked about 155 ps
+after the edge. The second, at 245 ps, routed to a tree of 239.7 to 297.2 ps and failed hold at
+the fast corner on one path, from a register to a register-file write address, by 0.4 ps, which
+hold repair before routing had met. The 20 ps hold margin was added after that run and has not
+been run on the tag pipe. The epoch manager and the MSHR file were routed with an earlier SDC
+that took the port delays from the ideal clock, and have no figure in the present one, so
+neither has been laid out with it.
 
-The tag pipe's tree, before timing repair, reaches its clock pins in 310.5 to 364.4 ps at the slow
-corner and 202.1 to 260.4 ps at the fast corner. On that tree, with the ports timed from the ideal
-clock, 2,046 endpoints failed hold at the slow corner (worst -303.8 ps). At 310 ps no endpoint
-failed hold at either corner, and at the slow-corner mean of 337 ps, 1,211 outputs failed hold at
-the fast corner (worst -24.5 ps). In the layout run, hold repair after clock tree synthesis fixed
-8 endpoints with 9 buffers, and after global routing 1,415 output endpoints (worst -32.5 ps) with
-151 buffers, and neither stopped at its limit. Detailed routing was stopped four times, three
-times by the kernel for lack of memory, with the router at 7 to 8 GB while synthesis and testbench
-builds ran on the same machine, and once when the job that ran it ended. The furthest run had
-finished its first pass with 5,254 violations left. No routed figure exists yet.
+The other units take the sizes below for a layout run. A unit over 40,000 cells at the large
+build's sizes is laid out at the small build's value of the parameter that scales it. Cells are
+those of the unit's own synthesis in `make pnr PNR_STOP=cts`.
 
-On the synthesized netlist of the tag pipe, `make gates-reset` left reset with all 21 checked
-outputs known, besides the payload outputs that the Makefile lists, and `make gates
+| Unit | Parameters | Cells | State |
+| --- | --- | --- | --- |
+| `al1_ret_path` | large build | 32,418, 17 macros | tree 379.2 to 469.3 ps at the slow corner and 264.9 to 360.4 ps at the fast corner, figure 379 ps in the SDC, not yet laid out |
+| `al1_data_banks` | `Banks 2` | 34,373, 8 macros | no figure, not yet laid out (51,045 cells at the large build, 46,808 at 16 KB with four banks) |
+| `al1_link` | `RspLines 4` | 35,283 | LINK_TREE_STATE (41,925 cells at the large build, and over 40,000 with `Mshrs 16`, `WriteTags 32` or `LinkBytes 32`) |
+| `al1_store_path` | large build | STORE_CELLS | STORE_STATE |
+| `al1_mshr` | large build | 32,182 (`make synth`) | no figure, not yet laid out |
+| `al1_epoch_mgr` | large build | 4,607 (`make synth`) | no figure, not yet laid out |
+| `al1_regs` | large build | 2,170 | no figure, not yet laid out |
+| `al1_atomic` | none | 88,188 at `Waves 2 CmbEntries 4 WriteTags 32 LinkBytes 32` | not laid out, because the line-wide ALU (24,300 cells alone) and the line-wide stage, staging and accumulate registers scale with no swept parameter |
+
+`make gates-reset` left reset with every checked output known, besides the payload outputs that
+the Makefile lists, on the synthesized netlists of the tag pipe (21 outputs, 245 ps run), the
+return path (4), the register block (5), the data banks at `Banks 2` (5, with the tag pipe's data
+operation taken as known, since that unit leaves reset with it known), the atomic unit at the
+small build's and the smallest sizes (9 each)LINK_GATES. On the same RTL of the tag pipe, `make gates
 PNR_UNIT=al1_tag_pipe` passed the top-level test `smoke` of the large build with the netlist in
 place of the unit. For the earlier runs, `make gates-reset` left reset with every checked output
 known (9 of the epoch manager, 7 of the MSHR file), and `make gates PNR_UNIT=al1_epoch_mgr` passed
@@ -360,14 +375,15 @@ which every test passed.
 
 | Measure | Hit | Total | Goal |
 | --- | --- | --- | --- |
-| Lines of `rtl/` | 1,804 | 1,811 (99.6%) | 90% |
-| Branches of `rtl/` | 653 | 660 (98.9%) | 90% |
+| Lines of `rtl/` | 1,826 | 1,833 (99.6%) | 90% |
+| Branches of `rtl/` | 659 | 666 (98.9%) | 90% |
 | Cover points of the test plan | 87 | 87 | every one |
 
 `dv/coverage_waivers.txt` is empty. The cover point `cov_dr4_wc_data_pending` of design review
 DR-4 (a write-combining entry at the head of the write-data queue while an in-place atomic result
-for it is still on its way) is hit only on the small build, 17 times in the merged data of that
-run, where `cover_dr4_pending` is the test written for it. A
+for it is still on its way) is hit only on the small build, 25 times in the merged data of that
+run (16 in `cover_dr4_pending`, the test written for it, 8 in `wc_inplace` and 1 in
+`cover_scopes`). A
 device or system no-return atomic is not held at stage A behind an in-place atomic on its line,
 because it neither reads the line nor takes a bank slot. It reaches C one cycle after the
 in-place atomic and pushes the entry, which heads the write-data queue in the last of the three
@@ -380,38 +396,34 @@ the guard is needed.
 
 ## Known issues
 
-- Timing at 450 MHz is not met before placement. `make synth` of the whole large build gives a
-  worst slack of -34.5 ps at 2,222 ps at the slow corner, with 10 failing endpoints (see
-  Synthesis of the large build). The paths run from the combining entry states through the count
-  of free entries and the arbiter at A into two event counters of the register block and the
-  tag arrays' address pins. A register holding the free count, loaded from the next entry states,
-  would take the count off these paths without changing what the unit does, but it has not been
-  made or run. Two runs completed, the first with -675.5 ps and the second, on the present
-  design, with -34.5 ps. A run before the store path's front-end change was stopped after 114
-  minutes still in its first optimization, and one between the two complete runs was stopped in
-  favour of the run on the present design.
-- Only the units in the Layout table have been laid out, and none with the present SDC has
-  finished. `al1_tag_pipe` (large build) reached global routing with hold met and no repair limit
-  hit, but its detailed routing did not finish in four attempts, three of them stopped by the
-  kernel for memory. `al1_ret_path` (32,369 cells and 17 macros in `make synth`), `al1_mshr`
-  (32,182), `al1_epoch_mgr` (4,607) and `al1_regs` (2,161) are under the 40,000 cells of a layout run at the large build's sizes
-  but have no insertion delay in the SDC yet (`make pnr PNR_STOP=cts`), and the routed layouts of
-  the MSHR file and the epoch manager were made with the earlier SDC. `al1_data_banks` (51,045
-  cells, 8 macros), `al1_store_path` (100,227), `al1_link` (43,921) and `al1_atomic`
-  (219,561) are over 40,000 cells at the large build's sizes, and no run at smaller swept sizes
-  has been made. The units were run in the order of the layout plan, macro units first, and the
-  tag pipe's routing took the time left.
-- The hot-counter figures with remote units went down, from 184.1 to 182.6 lane operations per
-  message on the large build and from 178.0 to 174.8 on the small one (`make test`, seed 1), when
-  the return entries moved into a RAM, while the plain hot counter went up (181.3 to 181.7,
-  180.2 to 180.4). The design combines as before: the tests sent exactly 61 and 31 `LINK_REDUCE`
-  messages before and after, and only the random lane masks changed. The macro models fill
-  their outputs from `$urandom()` in every cycle without a read, from the same stream as the
-  stimulus and the L2 model, so the added register file shifted the traffic of every random
-  test. The old design with one more register-file model in the testbench gave the new figures
-  exactly. Over seeds 1 to 5 the figures moved both ways within the spread between seeds. The
-  macro models do not yet have a generator of their own, so a change in the number or use of
-  the RAMs still moves the random traffic and the measured figures.
+- The release is not signed off, because the layout flow has taken no unit to sign-off with the
+  present SDC (see Layout). The tag pipe was routed twice with no unrouted net, no router DRC
+  violation and setup met at both corners, and failed fast-corner hold by 36.5 ps on 1,604
+  outputs at a port latency of 310 ps and by 0.4 ps on one internal path at 245 ps. After these
+  two attempts it is left with the second run's figures. The return path has its first
+  insertion delay but no layout run. The data banks, the L2 link, the store path, the MSHR file,
+  the epoch manager and the register block have no layout run with the present SDC, and the
+  atomic unit is over 40,000 cells at every swept size. A routed run of a 20,000-cell unit took
+  81 minutes with the router at up to 9.4 GB, and runs beside testbench builds were stopped by
+  the kernel for memory.
+- The timing of `make synth` is met by 14.2 ps, which placement, buffering and wires will take
+  up. The tightest paths read the wave's acquire epoch and the tag compare at C to decide the
+  in-place atomic, and end in the write tracking's per-wave counters.
+- The hot-counter figures move whenever a RAM is added, because the macro models fill their
+  outputs from `$urandom()` in every cycle without a read, from the same stream as the stimulus
+  and the L2 model, so the traffic of every random test shifts. The return entry RAM moved them
+  from 181.3 to 181.7 and from 184.1 to 182.6 (plain and remote, large build) and from 180.2 to
+  180.4 and from 178.0 to 174.8 (small build), and the write-combining RAMs moved them to 176.5,
+  179.2, 176.5 and 173.1 (`make test`, seed 1). The design combines as before: the tests sent
+  exactly 61 and 31 `LINK_REDUCE` messages every time, and only the random lane masks changed.
+  The old design with one more register-file model in the testbench gave the figures of the
+  return entry RAM exactly, and over seeds 1 to 5 they moved both ways within the spread
+  between seeds. The macro models do not yet have a generator of their own.
+- A planted fault in a copy of the store path, as it was before its entry data moved into RAM,
+  that never marks an entry written through by an in-place atomic as waiting for its result
+  passed the five write-combining tests on the large build. It has not been planted in the
+  present store path, whether it can be seen at the ports has not been analysed, and no test is
+  known to catch it.
 - The reference model expects the data error of a returning atomic to be reported like a failed
   write, timed from the last beat of its response or from the credited beat that cut it off. It
   cannot tell which wave is owed the error of an atomic response that completes with the error
