@@ -18,6 +18,7 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 set insertion_delays {
   al1_tag_pipe 245
   al1_ret_path 379
+  {al1_link RspLines 4} 292
 }
 
 set unit [string trim [concat $::env(DESIGN_NAME) \

@@ -312,7 +312,7 @@ those of the unit's own synthesis in `make pnr PNR_STOP=cts`.
 | --- | --- | --- | --- |
 | `al1_ret_path` | large build | 32,418, 17 macros | tree 379.2 to 469.3 ps at the slow corner and 264.9 to 360.4 ps at the fast corner, figure 379 ps in the SDC, not yet laid out |
 | `al1_data_banks` | `Banks 2` | 34,373, 8 macros | no figure, not yet laid out (51,045 cells at the large build, 46,808 at 16 KB with four banks) |
-| `al1_link` | `RspLines 4` | 35,283 | LINK_TREE_STATE (41,925 cells at the large build, and over 40,000 with `Mshrs 16`, `WriteTags 32` or `LinkBytes 32`) |
+| `al1_link` | `RspLines 4` | 35,283 | tree 292.7 to 342.1 ps at the slow corner and 196.9 to 235.5 ps at the fast corner, figure 292 ps in the SDC, not yet laid out (41,925 cells at the large build, and over 40,000 with `Mshrs 16`, `WriteTags 32` or `LinkBytes 32`) |
 | `al1_store_path` | large build | STORE_CELLS | STORE_STATE |
 | `al1_mshr` | large build | 32,182 (`make synth`) | no figure, not yet laid out |
 | `al1_epoch_mgr` | large build | 4,607 (`make synth`) | no figure, not yet laid out |
@@ -323,9 +323,9 @@ those of the unit's own synthesis in `make pnr PNR_STOP=cts`.
 the Makefile lists, on the synthesized netlists of the tag pipe (21 outputs, 245 ps run), the
 return path (4), the register block (5), the data banks at `Banks 2` (5, with the tag pipe's data
 operation taken as known, since that unit leaves reset with it known), the atomic unit at the
-small build's and the smallest sizes (9 each)LINK_GATES. On the same RTL of the tag pipe, `make gates
-PNR_UNIT=al1_tag_pipe` passed the top-level test `smoke` of the large build with the netlist in
-place of the unit. For the earlier runs, `make gates-reset` left reset with every checked output
+small build's and the smallest sizes (9 each) and the L2 link at `RspLines 4` (14). On the netlist of the tag pipe's 245 ps run, `make
+gates PNR_UNIT=al1_tag_pipe` passed the top-level test `smoke` of the large build with the
+netlist in place of the unit. For the earlier runs, `make gates-reset` left reset with every checked output
 known (9 of the epoch manager, 7 of the MSHR file), and `make gates PNR_UNIT=al1_epoch_mgr` passed
 `smoke`. `make gates` takes only a unit laid out at the large build's sizes.
 
@@ -400,9 +400,10 @@ the guard is needed.
   present SDC (see Layout). The tag pipe was routed twice with no unrouted net, no router DRC
   violation and setup met at both corners, and failed fast-corner hold by 36.5 ps on 1,604
   outputs at a port latency of 310 ps and by 0.4 ps on one internal path at 245 ps. After these
-  two attempts it is left with the second run's figures. The return path has its first
-  insertion delay but no layout run. The data banks, the L2 link, the store path, the MSHR file,
-  the epoch manager and the register block have no layout run with the present SDC, and the
+  two attempts it is left with the second run's figures. The return path and the L2 link
+  (at `RspLines 4`) have their first insertion delays but no layout run. The data banks, the
+  store path, the MSHR file, the epoch manager and the register block have no layout run with
+  the present SDC, and the
   atomic unit is over 40,000 cells at every swept size. A routed run of a 20,000-cell unit took
   81 minutes with the router at up to 9.4 GB, and runs beside testbench builds were stopped by
   the kernel for memory.
