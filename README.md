@@ -1,8 +1,8 @@
 # Alluvium-L1
 
-Release 1.0, which the `ID` register reports as 0x414C3110. The release is not signed off yet,
-because `make synth` of the whole large build misses 2,222 ps by 34.5 ps before placement and the
-layout flow has not taken every unit to sign-off (see Known issues).
+Release 1.0, which the `ID` register reports as 0x414C3110. The release is not signed off yet.
+`make synth` of the whole large build meets 2,222 ps before placement, but the layout flow has
+not taken every unit to sign-off (see Known issues).
 
 Alluvium-L1 is a scoped-coherence vector L1 data cache for one GPU compute unit, written in
 SystemVerilog for the ASAP7 PDK at 450 MHz. It takes one coalesced 128-byte line request per
@@ -155,10 +155,10 @@ in the table.
 | Acquire latency, every scope | small | at most 4 cycles | `make test` (`acquire_latency`, `dr11_acquire_miss`, `dr12_release_burst`, `epoch_window`) | 3 |
 | Acquire latency, 64 KB 2-way at 4-bit epochs | large | at most 4 cycles | `make test` (`wide_e4/dr11_acquire_miss`, `wide_e4/epoch_window`) | 3 |
 | Sweeper tag slots, 12-bit epochs, an acquire every 100 cycles | large | under 1% | `make test` (`sweep_slots`) | 0.060% |
-| Hot counter, 32 waves of device adds to one line | large | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter`) | 176.5 |
-| Hot counter, 8 waves of device adds to one line | small | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter`) | 176.5 |
-| Hot counter with remote units reducing the same words | large | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter_remote`) | 179.2 |
-| Hot counter with remote units reducing the same words | small | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter_remote`) | 173.1 |
+| Hot counter, 32 waves of device adds to one line | large | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter`) | 181.7 |
+| Hot counter, 8 waves of device adds to one line | small | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter`) | 180.4 |
+| Hot counter with remote units reducing the same words | large | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter_remote`) | 182.6 |
+| Hot counter with remote units reducing the same words | small | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter_remote`) | 174.8 |
 | Hot counter, every wave adding to all 32 words of one line, 16 rounds | large | at least 8 lane operations per L2 message | `make test` (`release_hot_wave_wide`) | 2,048 |
 | Hot counter, every wave adding to all 32 words of one line, 16 rounds | small | at least 8 lane operations per L2 message | `make test` (`release_hot_wave_wide`) | 2,048 |
 
@@ -193,7 +193,8 @@ the combining accumulate path of design review DR-13. The run took 43 minutes at
 Area is that of the cells and macros. Flops count every sequential cell.
 
 Timing is met before placement with a worst slack of +14.2 ps and no failing endpoint (`make
-synth`). The worst paths start at the operation register of stage C, read the wave's acquire
+synth`). The run was made before the response buffer's beat error got a zero tag while no error
+is reported, a change of a few gates in the L2 link that has not been through `make synth`. The worst paths start at the operation register of stage C, read the wave's acquire
 epoch from the epoch manager, go through the tag compare and the in-place decision of a
 workgroup atomic, and end in the per-wave outstanding-write counters of the write tracking. The
 combining accumulate path of design review DR-13 has +535.1 ps.
@@ -265,7 +266,7 @@ array read a whole line at a time needs 16 macros side by side however few lines
 | write tracking table | `al1_wr_track` | 64 x 107 bits | 1 read, 1 write | 2 `fakeregfile_64x64` | |
 | return entry lane masks and waves | `al1_ret_path` | 96 x 38 bits | 1 read, 1 write | 1 `fakeregfile_128x64` | |
 | combining entry data | `al1_atomic` | 16 lines | 2 line reads, 1 line write | flops | Design review DR-13 keeps them in registers, because the hot-counter case reads two entries and writes one in every cycle, so a RAM needs two copies of 16 macros each. |
-| write-combining entry data | `al1_store_path` | 2 x 8 x 512 bits | 1 beat read, 1 byte-masked write (store at C or in-place result at E) | 16 `fakeregfile_64x64` | |
+| write-combining entry data | `al1_store_path` | 8 lines | 1 half-line read, byte-masked writes at C and E | flops | In 16 register-file macros the unit would take about 41,600 cells, but the store's write enable, decided from the in-place test at C, reaches the macros' write pins too late (see Known issues). |
 | response lines | `al1_link` | 6 lines | 1 half-line write, 1 line read | flops | Six lines would use 6 of the 64 rows of 16 macros, about the area of the flops. |
 
 ### Layout
@@ -313,7 +314,7 @@ those of the unit's own synthesis in `make pnr PNR_STOP=cts`.
 | `al1_ret_path` | large build | 32,418, 17 macros | tree 379.2 to 469.3 ps at the slow corner and 264.9 to 360.4 ps at the fast corner, figure 379 ps in the SDC, not yet laid out |
 | `al1_data_banks` | `Banks 2` | 34,373, 8 macros | no figure, not yet laid out (51,045 cells at the large build, 46,808 at 16 KB with four banks) |
 | `al1_link` | `RspLines 4` | 35,283 | tree 292.7 to 342.1 ps at the slow corner and 196.9 to 235.5 ps at the fast corner, figure 292 ps in the SDC, not yet laid out (41,925 cells at the large build, and over 40,000 with `Mshrs 16`, `WriteTags 32` or `LinkBytes 32`) |
-| `al1_store_path` | large build | STORE_CELLS | STORE_STATE |
+| `al1_store_path` | large build | 99,825 | over 40,000 cells, and no run at reduced sizes has been made |
 | `al1_mshr` | large build | 32,182 (`make synth`) | no figure, not yet laid out |
 | `al1_epoch_mgr` | large build | 4,607 (`make synth`) | no figure, not yet laid out |
 | `al1_regs` | large build | 2,170 | no figure, not yet laid out |
@@ -403,27 +404,34 @@ the guard is needed.
   two attempts it is left with the second run's figures. The return path and the L2 link
   (at `RspLines 4`) have their first insertion delays but no layout run. The data banks, the
   store path, the MSHR file, the epoch manager and the register block have no layout run with
-  the present SDC, and the
-  atomic unit is over 40,000 cells at every swept size. A routed run of a 20,000-cell unit took
+  the present SDC, and the atomic unit is over 40,000 cells at every swept size. A routed run of a 20,000-cell unit took
   81 minutes with the router at up to 9.4 GB, and runs beside testbench builds were stopped by
   the kernel for memory.
 - The timing of `make synth` is met by 14.2 ps, which placement, buffering and wires will take
   up. The tightest paths read the wave's acquire epoch and the tag compare at C to decide the
   in-place atomic, and end in the write tracking's per-wave counters.
+- The write-combining entry data of the store path stay in flops (8 lines in the large build).
+  A version with the data in register-file macros behind the RAM wrapper, with a byte write mask
+  and the link taking the data from the RAM output in the cycle after its read, passed lint,
+  `make test`, `make formal` and `make mutants` and brought the unit to 41,629 cells, but `make
+  synth` failed by 298.7 ps on 1,042 endpoints. The store's write enable comes from the in-place
+  decision at C, after the wave's acquire epoch and the tag compare, and the macros need their
+  write pins far earlier in the cycle than a flop needs its data. The write needs a register
+  stage of its own, with the link's read of a row just written forwarded from that stage, which
+  has not been made.
 - The hot-counter figures move whenever a RAM is added, because the macro models fill their
   outputs from `$urandom()` in every cycle without a read, from the same stream as the stimulus
   and the L2 model, so the traffic of every random test shifts. The return entry RAM moved them
   from 181.3 to 181.7 and from 184.1 to 182.6 (plain and remote, large build) and from 180.2 to
-  180.4 and from 178.0 to 174.8 (small build), and the write-combining RAMs moved them to 176.5,
-  179.2, 176.5 and 173.1 (`make test`, seed 1). The design combines as before: the tests sent
-  exactly 61 and 31 `LINK_REDUCE` messages every time, and only the random lane masks changed.
+  180.4 and from 178.0 to 174.8 (small build, `make test`, seed 1). A trial of 16 more
+  register-file macros in the store path moved them to 176.5, 179.2, 176.5 and 173.1. The design
+  combines as before: the tests sent exactly 61 and 31 `LINK_REDUCE` messages every time, and
+  only the random lane masks changed.
   The old design with one more register-file model in the testbench gave the figures of the
   return entry RAM exactly, and over seeds 1 to 5 they moved both ways within the spread
   between seeds. The macro models do not yet have a generator of their own.
-- A planted fault in a copy of the store path, as it was before its entry data moved into RAM,
-  that never marks an entry written through by an in-place atomic as waiting for its result
-  passed the five write-combining tests on the large build. It has not been planted in the
-  present store path, whether it can be seen at the ports has not been analysed, and no test is
+- A planted fault in a copy of the store path that never marks an entry written through by an in-place atomic as waiting for its result
+  passed the five write-combining tests on the large build. Whether it can be seen at the ports has not been analysed, and no test is
   known to catch it.
 - The reference model expects the data error of a returning atomic to be reported like a failed
   write, timed from the last beat of its response or from the credited beat that cut it off. It
