@@ -622,12 +622,13 @@ valid output or link credit is asserted. The L2 partner must be reset with the b
 RAM wrappers and macro mapping
 ------------------------------
 
-Every RAM sits behind one of two wrappers. An array of at most 4,096 bits is built from flops, and
-a larger one is tiled from ASAP7 macros, padded to whole macro widths. ``al1_ram_sp`` uses
-``fakeram7_64x256`` for depths up to 64 and ``fakeram7_256x256`` otherwise. ``al1_ram_1r1w`` uses
-``fakeregfile_64x64`` for depths up to 64 and ``fakeregfile_128x64`` otherwise. The 1R1W wrapper
-returns the write data when a read and a write meet on one address, because the macro leaves that
-read undefined. Both wrappers hold the last read result, because the macro output is valid only
+Every RAM sits behind one of two wrappers. ``al1_ram_sp`` builds an array of at most 4,096 bits
+from flops and tiles a larger one from ``fakeram7_64x256`` for depths up to 64 and
+``fakeram7_256x256`` otherwise. ``al1_ram_1r1w`` uses flops for an array of at most 4,096 bits
+that has fewer than 32 rows or at most 1,024 bits, and otherwise ``fakeregfile_64x64`` for depths
+up to 64 and ``fakeregfile_128x64`` beyond. Macro tiles are padded to whole macro widths. The
+1R1W wrapper returns the write data when a read and a write meet on one address, because the
+macro leaves that read undefined. Both wrappers hold the last read result, because the macro output is valid only
 in the cycle after a read.
 
 .. list-table::
@@ -649,15 +650,15 @@ in the cycle after a read.
    * - write tracking table
      - 1R1W
      - 64 x 107, 2 ``fakeregfile_64x64``
-     - 32 x 59, flops
+     - 32 x 59, 1 ``fakeregfile_64x64``
    * - tag and epoch, one per way
      - 1R1W
-     - 8 of 64 x 47, flops
-     - 4 of 32 x 42, flops
+     - 8 of 64 x 47, 8 ``fakeregfile_64x64``
+     - 4 of 32 x 42, 4 ``fakeregfile_64x64``
 
-Swept sizes with more sets move the tag arrays onto ``fakeregfile`` macros through the same
-wrapper. The valid bits, pseudo-LRU trees, MSHRs, write-combining data and response buffer lines
-are flops in every build.
+Swept sizes with fewer than 32 sets build the tag arrays from flops through the same wrapper. The
+valid bits, pseudo-LRU trees, MSHRs, write-combining data and response buffer lines are flops in
+every build.
 
 Atomic unit
 -----------
