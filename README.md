@@ -399,14 +399,14 @@ the guard is needed.
 
 - The release is not signed off, because the layout flow has taken no unit to sign-off with the
   present SDC (see Layout). The tag pipe was routed twice with no unrouted net, no router DRC
-  violation and setup met at both corners, and failed fast-corner hold by 36.5 ps on 1,604
-  outputs at a port latency of 310 ps and by 0.4 ps on one internal path at 245 ps. After these
-  two attempts it is left with the second run's figures. The return path and the L2 link
-  (at `RspLines 4`) have their first insertion delays but no layout run. The data banks, the
-  store path, the MSHR file, the epoch manager and the register block have no layout run with
-  the present SDC, and the atomic unit is over 40,000 cells at every swept size. A routed run of a 20,000-cell unit took
-  81 minutes with the router at up to 9.4 GB, and runs beside testbench builds were stopped by
-  the kernel for memory.
+  violation and setup met at both corners, and failed fast-corner hold by 36.5 ps on 1,604 outputs
+  at a port latency of 310 ps and by 0.4 ps on one internal path at 245 ps. After these two attempts
+  it is left with the second run's figures. The return path and the L2 link (at `RspLines 4`) have
+  their first insertion delays but no layout run. The data banks, the store path, the MSHR file, the
+  epoch manager and the register block have no layout run with the present SDC, and the atomic unit
+  is over 40,000 cells at every swept size. A routed run of a 20,000-cell unit took 81 minutes with
+  the router at up to 9.4 GB, and runs beside testbench builds were stopped by the kernel for
+  memory.
 - The timing of `make synth` is met by 14.2 ps, which placement, buffering and wires will take
   up. The tightest paths read the wave's acquire epoch and the tag compare at C to decide the
   in-place atomic, and end in the write tracking's per-wave counters.
@@ -419,20 +419,20 @@ the guard is needed.
   write pins far earlier in the cycle than a flop needs its data. The write needs a register
   stage of its own, with the link's read of a row just written forwarded from that stage, which
   has not been made.
-- The hot-counter figures move whenever a RAM is added, because the macro models fill their
-  outputs from `$urandom()` in every cycle without a read, from the same stream as the stimulus
-  and the L2 model, so the traffic of every random test shifts. The return entry RAM moved them
-  from 181.3 to 181.7 and from 184.1 to 182.6 (plain and remote, large build) and from 180.2 to
-  180.4 and from 178.0 to 174.8 (small build, `make test`, seed 1). A trial of 16 more
-  register-file macros in the store path moved them to 176.5, 179.2, 176.5 and 173.1. The design
-  combines as before: the tests sent exactly 61 and 31 `LINK_REDUCE` messages every time, and
-  only the random lane masks changed.
-  The old design with one more register-file model in the testbench gave the figures of the
-  return entry RAM exactly, and over seeds 1 to 5 they moved both ways within the spread
-  between seeds. The macro models do not yet have a generator of their own.
-- A planted fault in a copy of the store path that never marks an entry written through by an in-place atomic as waiting for its result
-  passed the five write-combining tests on the large build. Whether it can be seen at the ports has not been analysed, and no test is
-  known to catch it.
+- The hot-counter figures move whenever a RAM is added, because the macro models fill their outputs
+  from `$urandom()` in every cycle without a read, from the same stream as the stimulus and the L2
+  model, so the traffic of every random test shifts. The return entry RAM moved them from 181.3 to
+  181.7 and from 184.1 to 182.6 (plain and remote, large build) and from 180.2 to 180.4 and from
+  178.0 to 174.8 (small build, `make test`, seed 1). A trial of 16 more register-file macros in the
+  store path moved them to 176.5, 179.2, 176.5 and 173.1. The design combines as before: the tests
+  sent exactly 61 and 31 `LINK_REDUCE` messages every time, and only the random lane masks changed.
+  The old design with one more register-file model in the testbench gave the figures of the return
+  entry RAM exactly, and over seeds 1 to 5 they moved both ways within the spread between seeds. The
+  macro models do not yet have a generator of their own.
+- A planted fault in a copy of the store path that never marks an entry written through by an
+  in-place atomic as waiting for its result passed the five write-combining tests on the large
+  build. Whether it can be seen at the ports has not been analysed, and no test is known to catch
+  it.
 - The reference model expects the data error of a returning atomic to be reported like a failed
   write, timed from the last beat of its response or from the credited beat that cut it off. It
   cannot tell which wave is owed the error of an atomic response that completes with the error
