@@ -97,12 +97,12 @@ one target at a time, printing the time each one took. Its last line is the coun
 
 | Target | What it does | Time |
 | --- | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on each build | 15 s |
-| `make test` | unit testbenches, then every top-level test on both builds and on two swept-parameter builds, with assertions and coverage instrumentation on | 829 s |
-| `make elab` | Yosys reads both builds side by side and checks each flattened design for latches, combinational loops and multiply driven nets (undriven nets fail `make lint`) | 14 s |
-| `make formal` | every SymbiYosys proof in `dv/formal` (see the formal proofs reference) | 196 s |
-| `make mutants` | every fault of `dv/mutants.tsv` against its test, and the eqy proofs of the faults no test can catch | 561 s |
-| `make coverage` | merges the coverage data of the last complete `make test` and checks the line, branch and cover point goals of the test plan | 8 s |
+| `make lint` | Verilator `-Wall` and slang on each build | 14 s |
+| `make test` | unit testbenches, then every top-level test on both builds and on two swept-parameter builds, with assertions and coverage instrumentation on | 662 s |
+| `make elab` | Yosys reads both builds side by side and checks each flattened design for latches, combinational loops and multiply driven nets (undriven nets fail `make lint`) | 19 s |
+| `make formal` | every SymbiYosys proof in `dv/formal` (see the formal proofs reference) | 435 s |
+| `make mutants` | every fault of `dv/mutants.tsv` against its test, and the eqy proofs of the faults no test can catch | 485 s |
+| `make coverage` | merges the coverage data of the last complete `make test` and checks the line, branch and cover point goals of the test plan | 9 s |
 | `make sweep` | the top-level epoch and random tests on every entry of `SWEEP_ALL` in `dv/tests_epoch.mk` (eight builds over epoch widths 4, 6, 12 and 16, 2 and 16 ways, 4 and 64 MSHRs, 2 and 64 wave slots), without coverage instrumentation, closed by a table of builds, tests, results and times. `SWEEP_ONLY="<entry> ..."` runs part of the list and `SWEEP_PARALLEL=` sets how many builds run side by side (outside CI) | 2,411 s for the six builds outside `make test`, one at a time |
 | `make model` | the Murphi models of the protocol and of the main pipeline under rumur (outside CI) | about 8 min |
 | `make synth` | ASAP7 synthesis of the large build with every unit of `al1_top` kept as a module, then slow-corner timing of the whole netlist before placement, reported by unit (outside CI) | 43 to 50 min |
@@ -110,7 +110,7 @@ one target at a time, printing the time each one took. Its last line is the coun
 | `make gates-reset`, `make gates` | the synthesized netlist of a `make pnr` run from unknown state in Icarus, and one top-level test with that netlist in place of the unit (outside CI) | |
 
 The times of the six targets of CI were measured in one run of `.ci/run` on an 8-core machine,
-1,623 s for the six together, while a `make synth` and a unit layout run ran beside it.
+1,624 s for the six together.
 
 `make test` takes `SEED=` (default 1), `TEST_TIMEOUT=` in seconds per test, `JOBS=` for the
 cores that the testbench builds and the tests share, and `BUILDS=`, `TESTS_LARGE=` and
@@ -376,15 +376,15 @@ which every test passed.
 
 | Measure | Hit | Total | Goal |
 | --- | --- | --- | --- |
-| Lines of `rtl/` | 1,826 | 1,833 (99.6%) | 90% |
-| Branches of `rtl/` | 659 | 666 (98.9%) | 90% |
+| Lines of `rtl/` | 1,818 | 1,825 (99.6%) | 90% |
+| Branches of `rtl/` | 655 | 662 (98.9%) | 90% |
 | Cover points of the test plan | 87 | 87 | every one |
 
 `dv/coverage_waivers.txt` is empty. The cover point `cov_dr4_wc_data_pending` of design review
 DR-4 (a write-combining entry at the head of the write-data queue while an in-place atomic result
 for it is still on its way) is hit only on the small build, 25 times in the merged data of that
 run (16 in `cover_dr4_pending`, the test written for it, 8 in `wc_inplace` and 1 in
-`cover_scopes`). A
+`atomic_return`). A
 device or system no-return atomic is not held at stage A behind an in-place atomic on its line,
 because it neither reads the line nor takes a bank slot. It reaches C one cycle after the
 in-place atomic and pushes the entry, which heads the write-data queue in the last of the three
