@@ -252,7 +252,8 @@ module al1_store_path
     push_slot = push_drain ? oldest_closed : hit_slot;
     store_merge = c_write && hit_open;
     store_open = c_write && !hit_open;
-    join_wave = store_open || (store_merge && !(|(waves_q[hit_slot] & wave_onehot)));
+    join_wave = (c_store || (c_local && c_inplace_i))
+        && (!hit_open || !(|(waves_q[hit_slot] & wave_onehot)));
 
     for (int unsigned i = 0; i < WcEntries; i++) begin
       close_wave[i] = (c_release || c_relflip) && is_open[i] && |(waves_q[i] & wave_onehot);

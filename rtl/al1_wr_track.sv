@@ -333,12 +333,18 @@ module al1_wr_track
       phase_d[w] = phase_q[w] ^ flip[w];
 
       // outstanding counters per phase
+      // The join comes after the in-place decision at C, late in the cycle, so both next counts
+      // are formed ahead of it and the join only selects one.
       for (int unsigned p = 0; p < 2; p++) begin
-        logic inc;
-        logic dec;
+        logic              inc;
+        logic              dec;
+        logic [CountW-1:0] count_held;
+        logic [CountW-1:0] count_joined;
         inc = c_join_i && c_wave_hit[w] && phase_q[w] == p[0];
         dec = ack_write && ack_rec.waves[w] && ack_rec.phases[w] == p[0];
-        count_d[w][p] = count_q[w][p] + CountW'(inc) - CountW'(dec);
+        count_held = count_q[w][p] - CountW'(dec);
+        count_joined = count_q[w][p] + CountW'(!dec);
+        count_d[w][p] = inc ? count_joined : count_held;
       end
 
       // A write error goes to the next legal release of the wave to leave on the lane, whatever
