@@ -411,6 +411,29 @@ events met and fails when there were none.
        error line, the interrupt, the clearing of each status bit on its own, the waiting loads or
        the writer's release, the release of the store's wave, and the hit, miss, merge and release
        counts.
+   * - ``corner_err_pairs``
+     - Every pair of ten error sources: the six front-side causes, each on a store or no-return
+       atomic, a read answered with the error flag, a write acknowledged with it, an
+       acknowledgement of an unknown tag and a lone data beat with a nonzero index. A lone run of
+       each source gives the cycles from its launch and from its port event to its report, read
+       from the rise of ``irq_o``. Each pair is then launched so that the second report comes from
+       two cycles before the first to two after. Every run checks that both status bits are set,
+       the recorded cause and line, the interrupt, and that clearing the recorded bit alone keeps
+       the other bit, the record and the interrupt. The earlier report is recorded, and in one
+       cycle a front-side error is recorded ahead of a link error. Two front-side errors or two
+       link errors reported in one cycle may record either, and the test prints the one it saw.
+       Each front-side source also follows itself in the next cycle, which keeps the first line,
+       and each pair of front-side causes that fits one request is sent as one. Every source is
+       then reported one cycle before, in and after the cycle of a write to ``ERR_STATUS`` that
+       clears an earlier error, or that clears the earlier bit and its own, and a read is cut off
+       by beat 0 of an unknown tag, which must record ``LINK_BEAT`` with the read's line. A run
+       whose ``irq_o`` does not rise at the cycle the lone runs predict is checked only for its
+       status bits and for a record of one of its two errors, and does not count as reaching a
+       meeting. The test fails when a meeting that the ports allow was not reached. Two beats
+       cannot share a cycle, no beat of another response comes inside a data response, and the
+       front side takes one request per cycle, so the meetings these rule out are listed in the
+       log. A beat beyond the credits cannot be placed at a chosen cycle by the L2 model, so
+       ``LINK_CREDIT`` is not among the sources.
    * - ``corner_credit_same_cycle``
      - Misses and stores while the L2 returns request and write-data credits after a fixed delay,
        swept from 0 to 24 cycles and then drawn from 0 to 16. A burst with returns held back gives

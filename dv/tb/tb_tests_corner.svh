@@ -544,5 +544,591 @@ task automatic corner_test_credit_same_cycle();
   set_timeouts(64, 64);
 endtask
 
+// Error sources of the pair test. The first six are front-side requests that set the status,
+// the rest are response beats of the link.
+typedef enum int unsigned {
+  SOURCE_BAD_OP,
+  SOURCE_BAD_SCOPE,
+  SOURCE_BAD_AMO,
+  SOURCE_AMO_ALIGN,
+  SOURCE_AMO_MASK,
+  SOURCE_BAD_WAVE,
+  SOURCE_LINK_DATA,
+  SOURCE_LINK_ACK,
+  SOURCE_LINK_TAG,
+  SOURCE_LINK_BEAT
+} err_source_e;
+
+localparam int unsigned ErrSources = 10;
+localparam int unsigned PipeSources = 6;
+
+typedef enum int unsigned {
+  CLEAR_NONE,
+  CLEAR_FIRST,
+  CLEAR_BOTH
+} pair_clear_e;
+
+// two slots, each with a source, the line of its request and the edge of its port event
+longint pair_edge = 0;
+err_source_e pair_source[2];
+bit pair_armed[2] = '{0, 0};
+line_addr_t pair_line[2];
+longint pair_event[2] = '{-1, -1};
+longint pair_irq_first = -1;
+longint pair_clear_edge = -1;
+bit pair_irq_after_clear = 1'b0;
+bit pair_clear_seen = 1'b0;
+bit pair_tag_armed = 1'b0;
+int unsigned pair_tags_before = 0;
+
+// edges from launch to report and from port event to report, measured on lone runs
+longint pair_launch_delay[ErrSources];
+longint pair_report_delay[ErrSources];
+
+// classes reached per ordered pair of sources, the second reported one cycle before, with or
+// one cycle after the first
+bit pair_reached[ErrSources][ErrSources][3];
+bit pair_clear_reached[ErrSources][2][3];
+int unsigned pair_runs = 0;
+int unsigned pair_unclassified = 0;
+int unsigned pair_shared_runs = 0;
+
+function automatic string pair_name(int source);
+  err_source_e named = err_source_e'(source);
+  return named.name();
+endfunction
+
+function automatic bit pair_is_pipe(err_source_e source);
+  return source < PipeSources;
+endfunction
+
+function automatic logic [3:0] pair_cause(err_source_e source);
+  case (source)
+    SOURCE_BAD_OP: return ERR_BAD_OP;
+    SOURCE_BAD_SCOPE: return ERR_BAD_SCOPE;
+    SOURCE_BAD_AMO: return ERR_BAD_AMO;
+    SOURCE_AMO_ALIGN: return ERR_AMO_ALIGN;
+    SOURCE_AMO_MASK: return ERR_AMO_MASK;
+    SOURCE_BAD_WAVE: return ERR_BAD_WAVE;
+    SOURCE_LINK_DATA: return ERR_LINK_DATA;
+    SOURCE_LINK_ACK: return ERR_LINK_ACK;
+    SOURCE_LINK_TAG: return ERR_LINK_TAG;
+    default: return ERR_LINK_BEAT;
+  endcase
+endfunction
+
+function automatic logic [ApbDataW-1:0] pair_bit(err_source_e source);
+  return ApbDataW'(1) << pair_cause(source);
+endfunction
+
+// the line a source records, 0 for every link source used here
+function automatic line_addr_t pair_recorded_line(int unsigned slot);
+  return pair_is_pipe(pair_source[slot]) ? pair_line[slot] : '0;
+endfunction
+
+// Data responses hold the channel for all of their beats, so a beat of another response can
+// only come before or after them.
+function automatic int pair_beats(err_source_e source);
+  return source == SOURCE_LINK_DATA ? LinkBeats : 1;
+endfunction
+
+// The beat of the injected upsets: an unknown-tag acknowledgement has no error flag, and a lone
+// data beat carries a write-pool tag and a nonzero index.
+function automatic bit pair_beat_matches(err_source_e source);
+  case (source)
+    SOURCE_LINK_DATA: return link_rsp.kind == LINK_RSP_DATA && link_rsp.error;
+    SOURCE_LINK_ACK: return link_rsp.kind == LINK_RSP_ACK && link_rsp.error;
+    SOURCE_LINK_TAG: return link_rsp.kind == LINK_RSP_ACK && !link_rsp.error;
+    default:
+    return link_rsp.kind == LINK_RSP_DATA && !link_rsp.error && link_rsp.tag[LinkTagW-1] &&
+        link_rsp.beat != 0;
+  endcase
+endfunction
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    pair_edge++;
+    for (int slot = 0; slot < 2; slot++) begin
+      if (!pair_armed[slot] || pair_event[slot] >= 0) continue;
+      if (pair_is_pipe(pair_source[slot])) begin
+        if (req_valid && req_ready && req.line == pair_line[slot]) pair_event[slot] = pair_edge;
+      end else if (link_rsp_valid && pair_beat_matches(pair_source[slot])) begin
+        pair_event[slot] = pair_edge;
+      end
+    end
+    if (irq && pair_irq_first < 0) pair_irq_first = pair_edge;
+    if (pair_clear_edge >= 0 && pair_edge == pair_clear_edge + 1) begin
+      pair_irq_after_clear = irq;
+      pair_clear_seen = 1'b1;
+    end
+    if (apb_psel && apb_penable && apb_pwrite && apb_pready && apb_paddr == ApbErrStatus &&
+        pair_clear_edge < 0) begin
+      pair_clear_edge = pair_edge;
+    end
+  end
+end
+
+// one unknown-tag beat: the rate is dropped again once the L2 model has sent it
+always @(negedge clk) begin
+  if (pair_tag_armed && u_l2.unknown_tags_injected != pair_tags_before) begin
+    u_l2.set_unknown_tag_rate(0);
+    pair_tag_armed = 1'b0;
+  end
+end
+
+function automatic req_t pair_make_illegal(req_t base, err_source_e source);
+  req_t r = base;
+  case (source)
+    SOURCE_BAD_OP: r.op = op_e'(3'd5);
+    SOURCE_BAD_SCOPE: r.scope = scope_e'(2'd3);
+    SOURCE_BAD_AMO: begin
+      r.op  = OP_ATOMIC;
+      r.amo = amo_e'(4'd8);
+    end
+    SOURCE_AMO_ALIGN: begin
+      r.op = OP_ATOMIC;
+      r.amo_wide = 1'b1;
+      r.mask = lane_bytes(32'h0000_0002);
+    end
+    SOURCE_AMO_MASK: begin
+      r.op   = OP_ATOMIC;
+      r.mask = 128'h3;
+    end
+    default: r.wave = wave_t'(Waves);
+  endcase
+  return r;
+endfunction
+
+// An unknown op code cannot also be an atomic, so it shares a request with scope and wave only.
+function automatic bit pair_can_share(err_source_e first, err_source_e second);
+  return first != second && pair_is_pipe(first) && pair_is_pipe(second) &&
+      !(first == SOURCE_BAD_OP && second inside {SOURCE_BAD_AMO, SOURCE_AMO_ALIGN, SOURCE_AMO_MASK});
+endfunction
+
+function automatic int pair_lead(err_source_e source);
+  return source == SOURCE_LINK_ACK ? 3 : 2;
+endfunction
+
+// Called at the falling edge pair_lead edges ahead of the launch edge. A front-side launch is
+// the handshake of the request, a link launch is the edge at which the upset beat is seen.
+task automatic pair_launch(int unsigned slot, bit shared);
+  err_source_e source = pair_source[slot];
+  req_t r;
+  case (source)
+    SOURCE_LINK_DATA: void'(send_load(0, pair_line[slot]));
+    SOURCE_LINK_ACK: begin
+      void'(send_store(1 % Waves, pair_line[slot], lane_bytes(32'h0000_0f0f)));
+      void'(send_release(1 % Waves));
+    end
+    SOURCE_LINK_TAG: begin
+      pair_tags_before = u_l2.unknown_tags_injected;
+      pair_tag_armed   = 1'b1;
+      u_l2.set_unknown_tag_rate(1000);
+    end
+    SOURCE_LINK_BEAT: u_l2.send_lone_beat(1'b0, '0, $urandom_range(MaxLinkBeats - 1, 1));
+    default: begin
+      r = make_req(OP_STORE, 2 % Waves, pair_line[slot], '1, SCOPE_DEV);
+      r = pair_make_illegal(r, source);
+      if (shared) r = pair_make_illegal(r, pair_source[1]);
+      void'(issue(r));
+    end
+  endcase
+endtask
+
+task automatic pair_read(output logic [ApbDataW-1:0] status, output logic [ApbDataW-1:0] info,
+                         output line_addr_t line);
+  logic [ApbDataW-1:0] lo;
+  logic [ApbDataW-1:0] hi;
+  apb_read(ApbErrStatus, status);
+  apb_read(ApbErrInfo, info);
+  apb_read(ApbErrLineLo, lo);
+  apb_read(ApbErrLineHi, hi);
+  line = line_addr_t'({hi[8:0], lo});
+  if (hi[31:9] != 0) u_ref.fail($sformatf("ERR_LINE_HI %h has reserved bits set", hi));
+endtask
+
+// One run. Slot 1 is launched so that its report comes offset edges after that of slot 0, by the
+// lone delays. With shared set, slot 0's request carries both causes. With a clear, only slot 0 is
+// launched, after an earlier error of slot 1's source was recorded, and ERR_STATUS is written
+// offset edges ahead of slot 0's report.
+task automatic pair_run(err_source_e first, err_source_e second, bit two, bit shared,
+                        pair_clear_e clear, int offset, output longint launch[2],
+                        output longint event_edge[2], output longint clear_edge,
+                        output logic irq_after_clear);
+  longint push[2];
+  longint report_base;
+  longint clear_push = -1;
+  int unsigned slots = (two && !shared) ? 2 : 1;
+  logic [ApbDataW-1:0] clear_bits;
+  longint unsigned start;
+  bit waiting;
+
+  @(negedge clk);
+  pair_source[0] = first;
+  pair_source[1] = second;
+  pair_line[0] = fresh_line();
+  pair_line[1] = shared ? pair_line[0] : fresh_line();
+  pair_event = '{-1, -1};
+  pair_irq_first = -1;
+  pair_clear_edge = -1;
+  pair_clear_seen = 1'b0;
+  if (first == SOURCE_LINK_DATA || (two && second == SOURCE_LINK_DATA)) begin
+    u_l2.set_read_error_rate(1000);
+  end
+  if (first == SOURCE_LINK_ACK || (two && second == SOURCE_LINK_ACK)) begin
+    u_l2.set_ack_error_rate(1000);
+  end
+
+  // launch edges from the wanted report edges, all far enough ahead
+  report_base = pair_edge + 2;
+  for (int slot = 0; slot < slots; slot++) begin
+    longint wanted = pair_edge + 2 + pair_launch_delay[pair_source[slot]] +
+        pair_lead(pair_source[slot]) - (slot == 1 ? offset : 0);
+    if (wanted > report_base) report_base = wanted;
+  end
+  if (clear != CLEAR_NONE && report_base < pair_edge + 4 + offset) begin
+    report_base = pair_edge + 4 + offset;
+  end
+  for (int slot = 0; slot < slots; slot++) begin
+    launch[slot] = report_base + (slot == 1 ? offset : 0) - pair_launch_delay[pair_source[slot]];
+    push[slot]   = launch[slot] - pair_lead(pair_source[slot]);
+  end
+  if (clear != CLEAR_NONE) begin
+    clear_push = report_base - offset - 3;
+    clear_bits = pair_bit(second) | (clear == CLEAR_BOTH ? pair_bit(first) : '0);
+  end
+  pair_armed[0] = 1'b1;
+  pair_armed[1] = two;
+
+  // pushes in edge order, the register write in a process of its own
+  for (longint at = pair_edge; at <= push[0] || (slots == 2 && at <= push[1]) ||
+       at <= clear_push; at++) begin
+    while (pair_edge < at) @(negedge clk);
+    for (int slot = 0; slot < slots; slot++) if (push[slot] == at) pair_launch(slot, shared);
+    if (clear_push == at) begin
+      fork
+        apb_write(ApbErrStatus, clear_bits);
+      join_none
+    end
+  end
+
+  // every port event seen
+  start = u_ref.cycle;
+  do begin
+    @(posedge clk);
+    waiting = pair_event[0] < 0 || (two && pair_event[1] < 0) ||
+        (clear != CLEAR_NONE && !pair_clear_seen);
+  end while (waiting && u_ref.cycle - start < 3000);
+  if (waiting) begin
+    u_ref.fail($sformatf("%s and %s offset %0d: port events %0d and %0d never all seen",
+                         first.name(), second.name(), offset, pair_event[0], pair_event[1]));
+  end
+  u_l2.set_read_error_rate(0);
+  u_l2.set_ack_error_rate(0);
+  pair_armed = '{0, 0};
+  event_edge = pair_event;
+  clear_edge = pair_clear_edge;
+  irq_after_clear = pair_irq_after_clear;
+  regs_settle();
+endtask
+
+// Each source alone gives its delays. The report edge is the edge before the interrupt rises.
+task automatic pair_measure(err_source_e source);
+  longint launch[2];
+  longint event_edge[2];
+  longint clear_edge;
+  logic irq_after_clear;
+  logic [ApbDataW-1:0] status;
+  logic [ApbDataW-1:0] info;
+  line_addr_t line;
+  pair_launch_delay[source] = 0;
+  pair_report_delay[source] = 0;
+  pair_run(source, source, 1'b0, 1'b0, CLEAR_NONE, 0, launch, event_edge, clear_edge,
+           irq_after_clear);
+  if (pair_irq_first < 0) u_ref.fail($sformatf("%s alone: no interrupt", source.name()));
+  pair_report_delay[source] = pair_irq_first - 1 - event_edge[0];
+  pair_launch_delay[source] = pair_irq_first - 1 - launch[0];
+  $display("%s alone: launched at edge %0d, port event at %0d, reported at %0d", source.name(),
+           launch[0], event_edge[0], pair_irq_first - 1);
+  pair_read(status, info, line);
+  if (status != pair_bit(source) || info != pair_cause(source) || line != pair_recorded_line(0)) begin
+    u_ref.fail($sformatf("%s alone: ERR_STATUS %h ERR_INFO %h line %h, expected %h %0d %h",
+                         source.name(), status, info, line, pair_bit(source), pair_cause(source),
+                         pair_recorded_line(0)));
+  end
+  regs_clear_errors();
+endtask
+
+// Registers after a run of two slots. When both are reported in one cycle and come from the same
+// side of the block, the specification leaves the record open, so either error is accepted and the
+// one seen is printed.
+task automatic pair_check(err_source_e first, err_source_e second, bit shared, int offset,
+                          longint event_edge[2]);
+  logic [ApbDataW-1:0] expected_status = pair_bit(first) | pair_bit(second);
+  logic [ApbDataW-1:0] status;
+  logic [ApbDataW-1:0] info;
+  line_addr_t line;
+  longint report[2];
+  longint earliest;
+  longint diff;
+  bit classified;
+  int winner;
+  bit recorded_as[2];
+  string what = $sformatf("%s then %s aimed %0d", first.name(), second.name(), offset);
+
+  for (int slot = 0; slot < 2; slot++) begin
+    report[slot] = event_edge[slot] + pair_report_delay[pair_source[slot]];
+  end
+  earliest = report[0] < report[1] ? report[0] : report[1];
+  diff = report[1] - report[0];
+  classified = pair_irq_first - 1 == earliest;
+  pair_runs++;
+  pair_read(status, info, line);
+  for (int slot = 0; slot < 2; slot++) begin
+    recorded_as[slot] = info == ApbDataW'(pair_cause(pair_source[slot])) &&
+        line == pair_recorded_line(slot);
+  end
+
+  if (shared) begin
+    pair_shared_runs++;
+    if (status == 0 || (status & ~expected_status) != 0 || info[31:4] != 0 ||
+        !status[info[3:0]] || line != pair_line[0]) begin
+      u_ref.fail($sformatf("%s in one request: ERR_STATUS %h ERR_INFO %h line %h, expected bits of %h and line %h",
+                           what, status, info, line, expected_status, pair_line[0]));
+    end
+    $display("%s and %s in one request: ERR_STATUS %h, ERR_INFO %0d", first.name(),
+             second.name(), status, info);
+  end else begin
+    if (status != expected_status) begin
+      u_ref.fail($sformatf("%s: ERR_STATUS %h, expected %h", what, status, expected_status));
+    end
+    if (!classified) begin
+      pair_unclassified++;
+      winner = -1;
+      $display("%s: interrupt from edge %0d, but the lone delays put the reports at %0d and %0d",
+               what, pair_irq_first, report[0], report[1]);
+    end else if (diff > 0) winner = 0;
+    else if (diff < 0) winner = 1;
+    else if (pair_is_pipe(first) != pair_is_pipe(second)) winner = pair_is_pipe(first) ? 0 : 1;
+    else winner = -1;
+    if (winner >= 0 ? !recorded_as[winner] : !(recorded_as[0] || recorded_as[1])) begin
+      u_ref.fail($sformatf(
+                 "%s: reports at edges %0d and %0d, ERR_INFO %h line %h, expected %s",
+                 what,
+                 report[0],
+                 report[1],
+                 info,
+                 line,
+                 winner >= 0 ? pair_source[winner].name() : "either"
+                 ));
+    end
+    if (classified && diff >= -1 && diff <= 1) pair_reached[first][second][diff+1] = 1'b1;
+    if (classified && diff == 0 && winner < 0) begin
+      $display("%s: both reported at edge %0d, ERR_INFO %0d recorded", what, report[0], info);
+    end
+  end
+  @(posedge clk);
+  if (irq !== 1'b1) u_ref.fail($sformatf("%s: irq %b with IRQ_EN set", what, irq));
+
+  // the recorded cause cleared alone leaves the other bit, the record and the interrupt
+  if ((status & ~(ApbDataW'(1) << info[3:0])) != 0 && status[info[3:0]]) begin
+    apb_write(ApbErrStatus, ApbDataW'(1) << info[3:0]);
+    apb_expect(ApbErrStatus, status & ~(ApbDataW'(1) << info[3:0]), " after clearing the recorded bit");
+    apb_expect(ApbErrInfo, info, " after clearing the recorded bit");
+    apb_expect(ApbErrLineLo, line[31:0], " after clearing the recorded bit");
+    @(posedge clk);
+    if (irq !== 1'b1) u_ref.fail($sformatf("%s: irq dropped with a status bit still set", what));
+  end
+  regs_clear_errors();
+  apb_expect(ApbErrInfo, info, " after clearing every bit");
+endtask
+
+// An error of source reported offset edges after the write of ERR_STATUS that clears an
+// earlier error of another source, or that clears both bits.
+task automatic pair_check_clear(err_source_e source, err_source_e earlier, pair_clear_e clear,
+                                int offset, longint event_edge[2], longint clear_edge,
+                                logic irq_after_clear, line_addr_t earlier_line);
+  logic [ApbDataW-1:0] status;
+  logic [ApbDataW-1:0] info;
+  logic [ApbDataW-1:0] expected_status;
+  line_addr_t line;
+  line_addr_t expected_line;
+  logic [3:0] expected_cause;
+  longint report = event_edge[0] + pair_report_delay[source];
+  longint diff = report - clear_edge;
+  logic expected_irq = clear == CLEAR_FIRST ? diff <= 0 : diff == 0;
+  string what = $sformatf("%s against a clear of %s%s aimed %0d", source.name(), earlier.name(),
+                          clear == CLEAR_BOTH ? " and its own bit" : "", offset);
+
+  pair_runs++;
+  pair_read(status, info, line);
+  if (irq_after_clear !== expected_irq) begin
+    pair_unclassified++;
+    $display("%s: irq %b the edge after the write at %0d, but the lone delay puts the report at %0d",
+             what, irq_after_clear, clear_edge, report);
+    if (status != pair_bit(source) && status != 0) begin
+      u_ref.fail($sformatf("%s: ERR_STATUS %h", what, status));
+    end
+    if (!((info == ApbDataW'(pair_cause(source)) && line == pair_recorded_line(0)) ||
+          (info == ApbDataW'(pair_cause(earlier)) && line == earlier_line))) begin
+      u_ref.fail($sformatf("%s: ERR_INFO %h line %h", what, info, line));
+    end
+  end else begin
+    expected_status = (clear == CLEAR_BOTH && diff < 0) ? '0 : pair_bit(source);
+    expected_cause = diff < 0 ? pair_cause(earlier) : pair_cause(source);
+    expected_line = diff < 0 ? earlier_line : pair_recorded_line(0);
+    if (status != expected_status || info != ApbDataW'(expected_cause) || line != expected_line) begin
+      u_ref.fail($sformatf(
+                 "%s: report at edge %0d, write at %0d: ERR_STATUS %h ERR_INFO %h line %h, expected %h %0d %h",
+                 what,
+                 report,
+                 clear_edge,
+                 status,
+                 info,
+                 line,
+                 expected_status,
+                 expected_cause,
+                 expected_line
+                 ));
+    end
+    if (diff >= -1 && diff <= 1) pair_clear_reached[source][clear-1][diff+1] = 1'b1;
+  end
+  @(posedge clk);
+  if (irq !== (status != 0)) begin
+    u_ref.fail($sformatf("%s: irq %b with IRQ_EN set and ERR_STATUS %h", what, irq, status));
+  end
+  regs_clear_errors();
+endtask
+
+// A data response cut off by beat 0 of an unknown tag reports both causes in one cycle.
+task automatic pair_cut_with_tag();
+  for (int unsigned round = 0; round < 2; round++) begin
+    line_addr_t x = fresh_line();
+    int unsigned cuts_before = u_l2.cuts_injected;
+    longint unsigned start;
+    logic [ApbDataW-1:0] status;
+    logic [ApbDataW-1:0] info;
+    line_addr_t line;
+    u_l2.cut_response(x, 2, 1 + round % (LinkBeats - 1));
+    void'(send_load(0, x));
+    start = u_ref.cycle;
+    while (u_l2.cuts_injected == cuts_before && u_ref.cycle - start < 2000) @(posedge clk);
+    if (u_l2.cuts_injected == cuts_before) u_ref.fail("the L2 model never cut the response");
+    regs_settle();
+    pair_read(status, info, line);
+    if (status != ((ApbDataW'(1) << ERR_LINK_BEAT) | (ApbDataW'(1) << ERR_LINK_TAG)) ||
+        info != ApbDataW'(ERR_LINK_BEAT) || line != x) begin
+      u_ref.fail($sformatf(
+                 "cut by an unknown tag: ERR_STATUS %h ERR_INFO %h line %h, expected LINK_BEAT and LINK_TAG with LINK_BEAT of line %h recorded",
+                 status, info, line, x));
+    end
+    regs_clear_errors();
+  end
+endtask
+
+// Two link beats cannot share a cycle, and no beat of another response comes inside a data
+// response, so some reports of two link sources cannot meet. Two front-side requests cannot
+// be taken in one cycle either.
+function automatic bit pair_reachable(err_source_e first, err_source_e second, int diff);
+  longint gap;
+  if (pair_is_pipe(first) != pair_is_pipe(second)) return 1'b1;
+  gap = pair_report_delay[first] - pair_report_delay[second] + diff;
+  if (pair_is_pipe(first)) return gap != 0;
+  return gap >= pair_beats(first) || -gap >= pair_beats(second);
+endfunction
+
+task automatic corner_test_err_pairs();
+  longint launch[2];
+  longint event_edge[2];
+  longint clear_edge;
+  logic irq_after_clear;
+  int unsigned missed = 0;
+  int unsigned unreachable = 0;
+  u_l2.set_fixed_latency(20);
+  u_ref.allow_load_error   = 1;
+  u_ref.strict_load_errors = 1;
+  apb_write(ApbCtrl, 32'h1);
+  regs_clear_errors();
+
+  // each source alone
+  for (int source = 0; source < ErrSources; source++) pair_measure(err_source_e'(source));
+
+  // every pair of sources, aimed from two edges apart in one order to two in the other
+  for (int first = 0; first < ErrSources; first++) begin
+    for (int second = first + 1; second < ErrSources; second++) begin
+      for (int offset = -2; offset <= 2; offset++) begin
+        pair_run(err_source_e'(first), err_source_e'(second), 1'b1, 1'b0, CLEAR_NONE, offset,
+                 launch, event_edge, clear_edge, irq_after_clear);
+        pair_check(err_source_e'(first), err_source_e'(second), 1'b0, offset, event_edge);
+      end
+    end
+  end
+
+  // one front-side source twice in a row, and two causes in one request
+  for (int first = 0; first < PipeSources; first++) begin
+    pair_run(err_source_e'(first), err_source_e'(first), 1'b1, 1'b0, CLEAR_NONE, 1, launch,
+             event_edge, clear_edge, irq_after_clear);
+    pair_check(err_source_e'(first), err_source_e'(first), 1'b0, 1, event_edge);
+    for (int second = first + 1; second < PipeSources; second++) begin
+      if (!pair_can_share(err_source_e'(first), err_source_e'(second))) continue;
+      pair_run(err_source_e'(first), err_source_e'(second), 1'b1, 1'b1, CLEAR_NONE, 0, launch,
+               event_edge, clear_edge, irq_after_clear);
+      pair_check(err_source_e'(first), err_source_e'(second), 1'b1, 0, event_edge);
+    end
+  end
+
+  // every source against the write that clears the status
+  for (int source = 0; source < ErrSources; source++) begin
+    err_source_e earlier = source == SOURCE_BAD_SCOPE ? SOURCE_BAD_WAVE : SOURCE_BAD_SCOPE;
+    for (int clear = CLEAR_FIRST; clear <= CLEAR_BOTH; clear++) begin
+      for (int offset = -1; offset <= 1; offset++) begin
+        line_addr_t earlier_line = fresh_line();
+        void'(issue(pair_make_illegal(make_req(OP_STORE, 3 % Waves, earlier_line, '1, SCOPE_DEV),
+                                      earlier)));
+        regs_settle();
+        apb_expect(ApbErrStatus, pair_bit(earlier), " before the clear");
+        pair_run(err_source_e'(source), earlier, 1'b0, 1'b0, pair_clear_e'(clear), offset, launch,
+                 event_edge, clear_edge, irq_after_clear);
+        pair_check_clear(err_source_e'(source), earlier, pair_clear_e'(clear), offset, event_edge,
+                         clear_edge, irq_after_clear, earlier_line);
+      end
+    end
+  end
+
+  pair_cut_with_tag();
+
+  // every reachable meeting was reached
+  for (int first = 0; first < ErrSources; first++) begin
+    for (int second = first + 1; second < ErrSources; second++) begin
+      for (int diff = -1; diff <= 1; diff++) begin
+        if (pair_reached[first][second][diff+1]) continue;
+        if (diff == 0 && pair_can_share(err_source_e'(first), err_source_e'(second))) continue;
+        if (!pair_reachable(err_source_e'(first), err_source_e'(second), diff)) begin
+          unreachable++;
+          $display("%s and %s %0d edges apart: not possible at the ports",
+                   pair_name(first), pair_name(second), diff);
+          continue;
+        end
+        missed++;
+        u_ref.fail($sformatf("%s reported %0d edges after %s was never reached",
+                             pair_name(second), diff, pair_name(first)));
+      end
+    end
+    for (int clear = 0; clear < 2; clear++) begin
+      for (int diff = -1; diff <= 1; diff++) begin
+        if (pair_clear_reached[first][clear][diff+1]) continue;
+        missed++;
+        u_ref.fail($sformatf("%s reported %0d edges after the %s clear was never reached",
+                             pair_name(first), diff, clear ? "double" : "single"));
+      end
+    end
+  end
+  $display("%0d runs, %0d in one request, %0d outside the lone delays, %0d meetings not possible, %0d missed",
+           pair_runs, pair_shared_runs, pair_unclassified, unreachable, missed);
+  apb_write(ApbCtrl, 0);
+  u_ref.strict_load_errors = 0;
+endtask
+
 `TB_TEST("corner_err_same_cycle", corner_test_err_same_cycle())
 `TB_TEST("corner_credit_same_cycle", corner_test_credit_same_cycle())
+`TB_TEST("corner_err_pairs", corner_test_err_pairs())
