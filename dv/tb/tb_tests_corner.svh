@@ -944,7 +944,9 @@ task automatic pair_check(err_source_e first, err_source_e second, bit shared, i
 endtask
 
 // An error of source reported offset edges after the write of ERR_STATUS that clears an
-// earlier error of another source, or that clears both bits.
+// earlier error of another source, or that clears both bits. Every beat of a data response with
+// the error flag reports LINK_DATA again, so a write that clears both bits while a later beat is
+// reported leaves the bit set and records that beat.
 task automatic pair_check_clear(err_source_e source, err_source_e earlier, pair_clear_e clear,
                                 int offset, longint event_edge[2], longint clear_edge,
                                 logic irq_after_clear, line_addr_t earlier_line);
@@ -956,7 +958,8 @@ task automatic pair_check_clear(err_source_e source, err_source_e earlier, pair_
   logic [3:0] expected_cause;
   longint report = event_edge[0] + pair_report_delay[source];
   longint diff = report - clear_edge;
-  logic expected_irq = clear == CLEAR_FIRST ? diff <= 0 : diff == 0;
+  longint last_diff = diff + pair_beats(source) - 1;
+  logic expected_irq = clear == CLEAR_FIRST ? diff <= 0 : diff <= 0 && last_diff >= 0;
   string what = $sformatf("%s against a clear of %s%s aimed %0d", source.name(), earlier.name(),
                           clear == CLEAR_BOTH ? " and its own bit" : "", offset);
 
@@ -974,9 +977,15 @@ task automatic pair_check_clear(err_source_e source, err_source_e earlier, pair_
       u_ref.fail($sformatf("%s: ERR_INFO %h line %h", what, info, line));
     end
   end else begin
-    expected_status = (clear == CLEAR_BOTH && diff < 0) ? '0 : pair_bit(source);
-    expected_cause = diff < 0 ? pair_cause(earlier) : pair_cause(source);
-    expected_line = diff < 0 ? earlier_line : pair_recorded_line(0);
+    if (clear == CLEAR_FIRST) begin
+      expected_status = pair_bit(source);
+      expected_cause = diff < 0 ? pair_cause(earlier) : pair_cause(source);
+      expected_line = diff < 0 ? earlier_line : pair_recorded_line(0);
+    end else begin
+      expected_status = last_diff < 0 ? '0 : pair_bit(source);
+      expected_cause = last_diff < 0 ? pair_cause(earlier) : pair_cause(source);
+      expected_line = last_diff < 0 ? earlier_line : pair_recorded_line(0);
+    end
     if (status != expected_status || info != ApbDataW'(expected_cause) || line != expected_line) begin
       u_ref.fail($sformatf(
                  "%s: report at edge %0d, write at %0d: ERR_STATUS %h ERR_INFO %h line %h, expected %h %0d %h",
