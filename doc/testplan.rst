@@ -425,7 +425,8 @@ events met and fails when there were none.
        Each front-side source also follows itself in the next cycle, which keeps the first line,
        and each pair of front-side causes that fits one request is sent as one. Every source is
        then reported one cycle before, in and after the cycle of a write to ``ERR_STATUS`` that
-       clears an earlier error, or that clears the earlier bit and its own, and a read is cut off
+       clears an earlier error, or that clears the earlier bit and its own. Every beat of a data
+       response with the error flag counts as a report of ``LINK_DATA`` there. A read is then cut off
        by beat 0 of an unknown tag, which must record ``LINK_BEAT`` with the read's line. A run
        whose ``irq_o`` does not rise at the cycle the lone runs predict is checked only for its
        status bits and for a record of one of its two errors, and does not count as reaching a
@@ -442,6 +443,14 @@ events met and fails when there were none.
        acknowledgements take the L2's last response credit. The credits of every channel are
        counted at the ports. At the end every credit is back, and with returns held back the L1
        spends exactly ``ReqCredits`` request credits and ``WdCredits`` write-data credits.
+
+On seeds 1 to 3 of the large build, ``corner_err_pairs`` made 303 runs each, 12 of them with two
+causes in one request, and every run came at the cycles that the lone runs predicted. Every source was
+reported two cycles after its port event, so two front-side errors met in one cycle only within
+one request, and two link errors met in one cycle only in the cut-off read. Of the 135 meetings
+of the 45 pairs, 12 cannot occur at the ports (three front-side pairs that cannot share a request,
+and link pairs whose beats would share a cycle or fall inside a data response), and every other
+one was reached.
 
 The same-cycle runs of seed 1 were one of seven for each link error in ``corner_err_same_cycle``
 on both builds. In ``corner_credit_same_cycle`` a credit came back as the L1 spent its last 115
