@@ -444,7 +444,7 @@ events met and fails when there were none.
        counted at the ports. At the end every credit is back, and with returns held back the L1
        spends exactly ``ReqCredits`` request credits and ``WdCredits`` write-data credits.
 
-On seeds 1 to 3 of the large build, ``corner_err_pairs`` made 303 runs each, 12 of them with two
+On seeds 1 to 3 of both builds, ``corner_err_pairs`` made 303 runs each, 12 of them with two
 causes in one request, and every run came at the cycles that the lone runs predicted. Every source was
 reported two cycles after its port event, so two front-side errors met in one cycle only within
 one request, and two link errors met in one cycle only in the cut-off read. Of the 135 meetings
