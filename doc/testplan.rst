@@ -517,6 +517,62 @@ A fault that never marks an entry written through by an in-place atomic as data-
 all five tests on the large build. It may be equivalent at the ports in the present pipeline,
 which has not been analysed, and it has not been run on the small build.
 
+Returning-atomic error tests
+----------------------------
+
+These top-level tests aim at returning atomics whose response completes with the error flag. The
+L2 model can fail such an atomic and set the error flag on every beat of its response or on one
+beat alone, whose other beats then carry random data. It can also cut off the response of an
+atomic it has performed, by any of the four cut-off modes, either on a line named by the test or
+at a drawn rate, and it can send beats beyond the credits on any data response. The reference
+model owes the error of every such response to the wave that sent the atomic. An atomic that the
+L2 failed is in no later value, while one that the L2 performed before its response was cut off
+or lost a beat stays in the L2, and later loads and atomics must see it. An atomic with an empty
+mask leaves no value to match, so the model takes the L2's message as that of the oldest
+unclaimed one of its line, opcode and width. It fails the test when a workgroup atomic that may
+have run in place makes this ambiguous. The model also fails a release that completes before the
+response of an earlier returning atomic of its wave.
+
+Every test runs on both builds and checks each load, atomic return and release completion
+against the reference model, and the test adds the checks given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Traffic and checks
+   * - ``amoerr_data``
+     - 32 returning atomics of every scope, width and opcode, one in eight with an empty mask, each
+       answered with the error flag on every beat, on the first, on the last or on one drawn at
+       random. Each is followed by a load and two releases of its wave, and by an atomic and a
+       load of the line from another wave. The wave must get exactly one response with error,
+       its first release must complete with the error flag and the second without it, and
+       ``ERR_STATUS`` must hold ``LINK_DATA`` alone with line 0 in ``ERR_INFO`` and the interrupt
+       level matching ``IRQ_EN``.
+   * - ``amoerr_cut``
+     - 32 returning atomics whose responses are cut off after the L2 performed them, eight times
+       by each mode and after every beat that can be cut. Other waves keep a read or a write
+       ready at the L2 for the modes that switch to another response. The checks are those of
+       ``amoerr_data``, except that ``ERR_STATUS`` must hold ``LINK_BEAT`` (with ``LINK_TAG`` for
+       an unknown cutting tag, and allowed for a cut by the same tag), ``ERR_INFO`` must give
+       ``LINK_BEAT`` with the atomic's line, and the L2 must hold all its response credits.
+   * - ``amoerr_mixed``
+     - 24 bursts of one wave that interleave loads that hit and miss with three returning
+       atomics, on a line of its own, a line shared with a background of other waves and a line
+       it has just missed on. Half of the atomics fail at the L2 in two bursts of three, and
+       the atomic on its own line is cut off in two bursts of three. The wave must get one
+       response with error for each atomic that was failed or cut off and no other, and its
+       release must report them. Random traffic of every wave follows, with 15% of the
+       returning atomics failed and 12% of their responses cut off. At the end the responses
+       with error must equal the atomics failed or cut off, ``ERR_STATUS`` must hold
+       ``LINK_DATA`` and ``LINK_BEAT`` and at most ``LINK_TAG`` besides, and every credit must
+       be back.
+   * - ``amoerr_overcredit``
+     - The traffic of ``overcredit`` with three of every four misses replaced by device atomics
+       to fresh lines, in rounds until an atomic response has taken a beat beyond the credits.
+       The checks of ``overcredit`` apply.
+
 Event counter wrap
 ------------------
 

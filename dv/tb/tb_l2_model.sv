@@ -61,11 +61,12 @@ module tb_l2_model
 
   // one response waiting for the response channel
   typedef struct packed {
-    link_tag_t  tag;
-    logic       is_data;
-    logic       error;
-    line_data_t data;
-    cycle_t     send_at;
+    link_tag_t              tag;
+    logic                   is_data;
+    logic                   error;
+    logic [LinkBeats-1:0]   error_beats;
+    line_data_t             data;
+    cycle_t                 send_at;
   } response_t;
 
   // work posted by the remote compute unit tasks
@@ -95,6 +96,8 @@ module tb_l2_model
   int unsigned                read_tags = 1 << LinkIdxW;
   int unsigned                write_tags = 1 << LinkIdxW;
   int unsigned                phantom_credits = 0;
+  int                         atomic_error_beat = -1;
+  int unsigned                atomic_cut_permille = 0;
 
   // statistics, readable by the testbench
   int unsigned                reads_performed = 0;
@@ -106,6 +109,8 @@ module tb_l2_model
   int unsigned                ack_errors_injected = 0;
   int unsigned                unknown_tags_injected = 0;
   int unsigned                overcredits_injected = 0;
+  int unsigned                atomic_errors_injected = 0;
+  int unsigned                atomic_cuts_injected = 0;
   link_tag_t                  last_beyond_tag;
 
   // golden memory and link state
@@ -183,6 +188,18 @@ module tb_l2_model
   // data and acknowledgement errors go only to the request kinds whose bit is set
   task automatic set_error_kinds(logic [7:0] kinds);
     error_kinds = kinds;
+  endtask
+
+  // Beats of a failed atomic's response that carry the error flag: -1 every beat, -2 one beat
+  // drawn per response, otherwise that beat alone. The beats without the flag carry random data.
+  task automatic set_atomic_error_beat(int beat);
+    atomic_error_beat = (beat >= int'(LinkBeats)) ? int'(LinkBeats) - 1 : beat;
+  endtask
+
+  // Each atomic data response is cut off with this chance, by any of the cut modes, after the
+  // L2 has performed the atomic.
+  task automatic set_atomic_cut_rate(int permille);
+    atomic_cut_permille = permille;
   endtask
 
   task automatic set_unknown_tag_rate(int permille);
@@ -487,14 +504,21 @@ module tb_l2_model
   endfunction
 
   function automatic void queue_response(link_tag_t tag, bit is_data, bit error, line_data_t data,
-                                         cycle_t send_at);
+                                         cycle_t send_at, logic [LinkBeats-1:0] error_beats = '1);
     response_t response;
-    response.tag     = tag;
-    response.is_data = is_data;
-    response.error   = error;
-    response.data    = data;
-    response.send_at = send_at;
+    response.tag         = tag;
+    response.is_data     = is_data;
+    response.error       = error;
+    response.error_beats = error ? error_beats : '0;
+    response.data        = data;
+    response.send_at     = send_at;
     responses.push_back(response);
+  endfunction
+
+  function automatic line_data_t random_data();
+    line_data_t data;
+    for (int unsigned k = 0; k < LineWords; k++) data[32*k+:32] = $urandom();
+    return data;
   endfunction
 
   // performs one request; returns the ports it used
@@ -566,6 +590,7 @@ module tb_l2_model
         if (error) begin
           // not performed: reported with its operands, like a failed write
           read_errors_injected++;
+          atomic_errors_injected++;
           wr_valid_o  <= 1'b1;
           wr_line_o   <= entry.line;
           wr_mask_o   <= entry.mask;
@@ -573,7 +598,14 @@ module tb_l2_model
           wr_remote_o <= 1'b0;
           wr_failed_o <= 1'b1;
           used_write = 1'b1;
-          queue_response(entry.tag, 1'b1, 1'b1, '0, send_at);
+          if (atomic_error_beat == -1) begin
+            queue_response(entry.tag, 1'b1, 1'b1, '0, send_at);
+          end else begin
+            int unsigned beat;
+            beat = (atomic_error_beat == -2) ? pick(0, LinkBeats - 1) : atomic_error_beat;
+            queue_response(entry.tag, 1'b1, 1'b1, random_data(), send_at,
+                           LinkBeats'(1) << beat);
+          end
         end else begin
           old    = peek(entry.line);
           result = amo_line(old, entry.mask, entry.data, entry.amo, entry.amo_wide, done, partial);
@@ -711,19 +743,48 @@ module tb_l2_model
   int unsigned                lone_beats_injected = 0;
   link_tag_t                  last_lone_tag;
   line_addr_t                 read_line_of                [ link_tag_t];
+  line_addr_t                 atomic_line_of              [ link_tag_t];
+  bit                         cut_atomic = 1'b0;
+  int unsigned                cut_wait_limit = CutWaitLimit;
 
   always @(posedge clk_i) begin
     if (rst_ni && link_req_valid_i && link_req_i.kind == LINK_READ) begin
       read_line_of[link_req_i.tag] = link_req_i.line;
     end
+    if (rst_ni && link_req_valid_i && link_req_i.kind == LINK_ATOMIC) begin
+      atomic_line_of[link_req_i.tag] = link_req_i.line;
+    end
   end
 
-  task automatic cut_response(line_addr_t line, int unsigned mode, int unsigned after_beats);
-    cut_armed  = 1'b1;
-    cut_line   = line;
-    cut_mode   = cut_e'(mode);
-    cut_after  = (after_beats < 1) ? 1 : (after_beats > LinkBeats - 1) ? LinkBeats - 1 : after_beats;
-    cut_waited = 0;
+  // line of the read or returning atomic that a data response answers
+  function automatic bit data_line(link_tag_t tag, bit atomic, output line_addr_t line);
+    line = '0;
+    if (tag[LinkTagW-1] != atomic) return 1'b0;
+    if (atomic) begin
+      if (!atomic_line_of.exists(tag)) return 1'b0;
+      line = atomic_line_of[tag];
+    end else begin
+      if (!read_line_of.exists(tag)) return 1'b0;
+      line = read_line_of[tag];
+    end
+    return 1'b1;
+  endfunction
+
+  // atomic selects the response of a returning atomic to the line instead of a read
+  function automatic void arm_cut(line_addr_t line, int unsigned mode, int unsigned after_beats,
+                                  bit atomic, int unsigned wait_limit);
+    cut_armed      = 1'b1;
+    cut_line       = line;
+    cut_mode       = cut_e'(mode);
+    cut_after      = (after_beats < 1) ? 1 : (after_beats > LinkBeats - 1) ? LinkBeats - 1 : after_beats;
+    cut_waited     = 0;
+    cut_atomic     = atomic;
+    cut_wait_limit = wait_limit;
+  endfunction
+
+  task automatic cut_response(line_addr_t line, int unsigned mode, int unsigned after_beats,
+                              bit atomic = 1'b0);
+    arm_cut(line, mode, after_beats, atomic, CutWaitLimit);
   endtask
 
   // known selects the tag of the outstanding read of line, otherwise a tag nobody holds
@@ -789,6 +850,7 @@ module tb_l2_model
   endfunction
 
   function automatic void forget_current(line_addr_t line);
+    if (current.tag[LinkTagW-1] && !current.error) atomic_cuts_injected++;
     current_active = 1'b0;
     if (tag_busy.exists(current.tag)) begin
       if (tag_busy[current.tag] > 1) tag_busy[current.tag]--;
@@ -816,6 +878,7 @@ module tb_l2_model
     link_tag_t   spare;
     int          pick;
     int unsigned wrong;
+    line_addr_t  line;
 
     if (lone_armed && !current_active && rsp_credits > 0) begin
       if (lone_known) begin
@@ -849,8 +912,7 @@ module tb_l2_model
     end
 
     if (!cut_armed || !current_active || !current.is_data || current_beat != cut_after) return 1'b0;
-    if (current.tag[LinkTagW-1] || !read_line_of.exists(current.tag)) return 1'b0;
-    if (read_line_of[current.tag] != cut_line) return 1'b0;
+    if (!data_line(current.tag, cut_atomic, line) || line != cut_line) return 1'b0;
     if (rsp_credits == 0) return 1'b1;
 
     case (cut_mode)
@@ -863,7 +925,7 @@ module tb_l2_model
             break;
           end
         end
-        if (pick < 0 && cut_waited < CutWaitLimit) begin
+        if (pick < 0 && cut_waited < cut_wait_limit) begin
           cut_waited++;
           return 1'b1;
         end
@@ -922,6 +984,11 @@ module tb_l2_model
       responses.delete(choice);
       current_active = 1'b1;
       current_beat   = 0;
+      if (!cut_armed && current.is_data && current.tag[LinkTagW-1] &&
+          atomic_line_of.exists(current.tag) && chance(atomic_cut_permille)) begin
+        arm_cut(atomic_line_of[current.tag], pick(CUT_OTHER_DATA, CUT_SAME_TAG),
+                pick(1, LinkBeats - 1), 1'b1, 16);
+      end
     end
 
     if (chance(rsp_gap_permille)) return;
@@ -932,7 +999,7 @@ module tb_l2_model
     stage_rsp = '{
         tag: current.tag,
         kind: current.is_data ? LINK_RSP_DATA : LINK_RSP_ACK,
-        error: current.error,
+        error: current.error && current.error_beats[current_beat],
         beat: LinkBeatW'(current_beat)
     };
     stage_data = current.is_data ? current.data[current_beat*LinkBits+:LinkBits] : '0;

@@ -198,9 +198,30 @@ module tb_ref_model
   longint remote_lane_ops_issued;
   longint remote_lane_ops_applied;
 
-  // returning atomics that L2 answered with a data error
+  // Returning atomics whose response completes with the error flag. An atomic performed by L2 is
+  // owned by its tag until its response completes, so that an error on it (a cut-off, or a beat
+  // beyond the credits) is owed to the right wave. Atomics with an empty mask leave no version to
+  // match, so they wait per line until a message claims them.
+  typedef struct packed {
+    longint     seq;
+    logic [5:0] wave;
+  } owner_t;
+
+  typedef struct packed {
+    longint     seq;
+    logic [5:0] wave;
+    scope_e     scope;
+    amo_e       amo;
+    logic       wide;
+  } empty_atomic_t;
+
+  typedef empty_atomic_t empty_atomic_q_t[$];
+
   bit atomic_failed[longint];
-  int unsigned empty_atomic_failed[line_addr_t];
+  owner_t atomic_owner[link_tag_t];
+  empty_atomic_q_t empty_atomics[line_addr_t];
+  bit empty_claimed[longint];
+  int unsigned atomic_errors_owed;
 
   // data response being assembled at the L1, outstanding data tags, and the beats that spent
   // one of the L2's response credits
@@ -291,6 +312,7 @@ module tb_ref_model
     reduce_msgs = 0;
     atomic_msgs = 0;
     ack_errors_seen = 0;
+    atomic_errors_owed = 0;
     dead_grace = 5;
     dead_near_loads = 0;
     reset_cycle = 1;
@@ -778,11 +800,54 @@ module tb_ref_model
     replay_line(line, 1'b0);
   endfunction
 
+  // An ATOMIC message with an empty mask belongs to the oldest unclaimed returning atomic of its
+  // line with an empty mask and its opcode and width. A workgroup one may have run in place
+  // instead, and the model then cannot tell which request the message carries.
+  function automatic bit claim_empty_atomic(line_addr_t line, write_msg_t msg, output owner_t owner);
+    int found = -1;
+    owner = '0;
+    if (!empty_atomics.exists(line)) begin
+      fail($sformatf("ATOMIC message with an empty mask on line %h, and no such atomic pending",
+                     line));
+      return 0;
+    end
+    foreach (empty_atomics[line][i]) begin
+      empty_atomic_t a = empty_atomics[line][i];
+      if (a.seq > msg.bound || a.amo != msg.amo || a.wide != msg.wide) continue;
+      if (found < 0) begin
+        found = i;
+      end else if (empty_atomics[line][found].scope == SCOPE_WG) begin
+        fail($sformatf(
+             "ATOMIC message with an empty mask on line %h may carry atomic seq %0d or %0d, a workgroup atomic that may have run in place",
+             line,
+             empty_atomics[line][found].seq,
+             a.seq
+             ));
+        break;
+      end
+    end
+    if (found < 0) begin
+      fail($sformatf("ATOMIC message with an empty mask on line %h matches no pending atomic",
+                     line));
+      return 0;
+    end
+    owner = '{seq: empty_atomics[line][found].seq, wave: empty_atomics[line][found].wave};
+    empty_atomics[line].delete(found);
+    empty_claimed[owner.seq] = 1;
+    return 1;
+  endfunction
+
   // A REDUCE or ATOMIC performed by L2, matched per element: the message carries a run of the
   // line's pending operations of its class, and every byte of the element must agree on the run.
   function automatic void l2_atomic_write(line_addr_t line, byte_mask_t mask, line_data_t data,
                                           write_msg_t msg);
     int unsigned size = msg.wide ? 8 : 4;
+    owner_t owner;
+    bit owned = 0;
+    if (msg.kind == LINK_ATOMIC && mask == '0) begin
+      if (claim_empty_atomic(line, msg, owner)) atomic_owner[msg.tag] = owner;
+      return;
+    end
     for (int unsigned e = 0; e < LineBytes / size; e++) begin
       longint k0 = key(line, size * e);
       longint run[$];
@@ -839,6 +904,11 @@ module tb_ref_model
              versions
              ));
         continue;
+      end
+      if (msg.kind == LINK_ATOMIC && !owned) begin
+        version_t v = history[k0][first_pending[k0]];
+        atomic_owner[msg.tag] = '{seq: v.seq, wave: v.wave};
+        owned = 1;
       end
       for (int unsigned t = 0; t < size; t++) begin
         longint k = key(line, size * e + t);
@@ -1040,9 +1110,9 @@ module tb_ref_model
   function automatic void atomic_msg_failed(line_addr_t line, byte_mask_t mask, line_data_t data,
                                             write_msg_t msg, ref logic [5:0] died[longint]);
     int unsigned size = msg.wide ? 8 : 4;
+    owner_t owner;
     if (msg.kind == LINK_ATOMIC && mask == '0) begin
-      if (empty_atomic_failed.exists(line)) empty_atomic_failed[line]++;
-      else empty_atomic_failed[line] = 1;
+      if (claim_empty_atomic(line, msg, owner)) died[owner.seq] = owner.wave;
       return;
     end
     for (int unsigned e = 0; e < LineBytes / size; e++) begin
@@ -1226,7 +1296,9 @@ module tb_ref_model
     failed_on_tag.delete();
     failed_wave.delete();
     write_order.delete();
-    empty_atomic_failed.delete();
+    atomic_owner.delete();
+    empty_atomics.delete();
+    empty_claimed.delete();
     assembly_active = 0;
     data_tag_open.delete();
     sys_rel_tag.delete();
@@ -1468,6 +1540,32 @@ module tb_ref_model
       accept_store(r);
     end
     if (r.op == OP_ATOMIC && !bad) accept_atomic(r);
+    if (r.op == OP_ATOMIC && !bad && r.amo_return && r.mask == '0) begin
+      empty_atomics[r.line].push_back('{seq: seq, wave: r.wave, scope: scope_e'(r.scope),
+                                       amo: amo_e'(r.amo), wide: r.amo_wide});
+    end
+  endfunction
+
+  // A device or system atomic goes to L2 and returns only after L2 answered its message. A
+  // workgroup one that returns unclaimed ran in place.
+  function automatic void empty_atomic_returned(load_t ld);
+    if (empty_claimed.exists(ld.seq)) begin
+      empty_claimed.delete(ld.seq);
+      return;
+    end
+    if (!empty_atomics.exists(ld.line)) return;
+    foreach (empty_atomics[ld.line][i]) begin
+      if (empty_atomics[ld.line][i].seq != ld.seq) continue;
+      if (empty_atomics[ld.line][i].scope != SCOPE_WG) begin
+        fail($sformatf(
+             "atomic seq %0d line %h with an empty mask returned before L2 answered its message",
+             ld.seq,
+             ld.line
+             ));
+      end
+      empty_atomics[ld.line].delete(i);
+      break;
+    end
   endfunction
 
   function automatic void on_response(rsp_t r);
@@ -1497,14 +1595,9 @@ module tb_ref_model
       end
     end
     if (r.error) error_responses++;
-    if (ld.atomic && !ld.illegal && r.error && (atomic_failed.exists(ld.seq) ||
-        (r.lanes == '0 && empty_atomic_failed.exists(ld.line)))) begin
-      if (atomic_failed.exists(ld.seq)) begin
-        atomic_failed.delete(ld.seq);
-      end else begin
-        empty_atomic_failed[ld.line]--;
-        if (empty_atomic_failed[ld.line] == 0) empty_atomic_failed.delete(ld.line);
-      end
+    if (ld.atomic && !ld.illegal && ld.mask == '0) empty_atomic_returned(ld);
+    if (ld.atomic && !ld.illegal && r.error && atomic_failed.exists(ld.seq)) begin
+      atomic_failed.delete(ld.seq);
       return;
     end
     if (ld.atomic && !ld.illegal && atomic_failed.exists(ld.seq)) begin
@@ -1592,6 +1685,17 @@ module tb_ref_model
       end
       break;
     end
+    foreach (atomic_owner[t]) begin
+      if (atomic_owner[t].wave == c.wave && atomic_owner[t].seq < rl.seq) begin
+        fail($sformatf(
+             "release seq %0d wave %0d completes before the response of returning atomic seq %0d",
+             rl.seq,
+             c.wave,
+             atomic_owner[t].seq
+             ));
+        break;
+      end
+    end
     foreach (failed_wave[s]) begin
       if (s >= rl.seq) break;
       if (failed_wave[s] == c.wave) begin
@@ -1657,18 +1761,31 @@ module tb_ref_model
   endfunction
 
   // A returning atomic whose response completes with the error flag counts as a write
-  // acknowledged with an error at its last beat, or at the beat that cut it off.
+  // acknowledged with an error at its last beat, or at the beat that cut it off. The wave of the
+  // atomic is owed the error whether or not L2 performed it. One that L2 performed keeps its
+  // result in L2, and loads may return it.
   function automatic void assembly_done(bit cut);
+    bit error = cut || assembly_error;
+    link_tag_t tag = assembly_tag;
     assembly_active = 0;
-    data_tag_open.delete(assembly_tag);
-    if (!assembly_tag[LinkTagW-1] || !(cut || assembly_error)) return;
-    if (failed_on_tag.exists(assembly_tag)) begin
-      failed_write_acked(assembly_tag);
-    end else begin
+    data_tag_open.delete(tag);
+    if (!tag[LinkTagW-1]) return;
+    if (failed_on_tag.exists(tag)) begin
+      atomic_owner.delete(tag);
+      if (error) failed_write_acked(tag);
+      else fail($sformatf("returning atomic tag %h failed at L2 and completed without error", tag));
+    end else if (atomic_owner.exists(tag)) begin
+      owner_t owner = atomic_owner[tag];
+      atomic_owner.delete(tag);
+      if (error) begin
+        write_error_at[owner.wave][owner.seq] = cycle;
+        atomic_failed[owner.seq] = 1;
+        atomic_errors_owed++;
+      end
+    end else if (error) begin
       fail($sformatf(
-           "returning atomic tag %h completed with the error flag, but no request of it failed at L2 (an empty mask, or a cut-off or beat beyond the credits after L2 performed it), so the model cannot check the release that reports it",
-           assembly_tag
-           ));
+           "returning atomic tag %h completed with the error flag before L2 performed or failed it",
+           tag));
     end
   endfunction
 

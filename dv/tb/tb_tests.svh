@@ -710,6 +710,7 @@ endtask
 `include "tb_tests_release.svh"
 `include "tb_tests_corner.svh"
 `include "tb_tests_wc.svh"
+`include "tb_tests_amoerr.svh"
 
 initial begin
   rst_n = 1'b1;
