@@ -552,16 +552,19 @@ against the reference model, and the test adds the checks given below.
        level matching ``IRQ_EN``.
    * - ``amoerr_cut``
      - 32 returning atomics whose responses are cut off after the L2 performed them, eight times
-       by each mode and after every beat that can be cut. Other waves keep a read or a write
-       ready at the L2 for the modes that switch to another response. The checks are those of
+       by each mode and after every beat that can be cut. For the modes that switch to another
+       response, another wave sends a read or a write just after the atomic, and the L2 latency
+       is fixed so that its response is ready only after the atomic's response has started. A
+       load and an atomic of another wave then read the line. The checks are those of
        ``amoerr_data``, except that ``ERR_STATUS`` must hold ``LINK_BEAT`` (with ``LINK_TAG`` for
        an unknown cutting tag, and allowed for a cut by the same tag), ``ERR_INFO`` must give
        ``LINK_BEAT`` with the atomic's line, and the L2 must hold all its response credits.
    * - ``amoerr_mixed``
      - 24 bursts of one wave that interleave loads that hit and miss with three returning
        atomics, on a line of its own, a line shared with a background of other waves and a line
-       it has just missed on. Half of the atomics fail at the L2 in two bursts of three, and
-       the atomic on its own line is cut off in two bursts of three. The wave must get one
+       it has just missed on. In two bursts of every three each atomic fails at the L2 with a
+       chance of one half, and in two of every three the response of the atomic on the wave's
+       own line is cut off. The wave must get one
        response with error for each atomic that was failed or cut off and no other, and its
        release must report them. Random traffic of every wave follows, with 15% of the
        returning atomics failed and 12% of their responses cut off. At the end the responses
@@ -570,8 +573,8 @@ against the reference model, and the test adds the checks given below.
        be back.
    * - ``amoerr_overcredit``
      - The traffic of ``overcredit`` with three of every four misses replaced by device atomics
-       to fresh lines, in rounds until an atomic response has taken a beat beyond the credits.
-       The checks of ``overcredit`` apply.
+       to fresh lines. At least four rounds are run, and more until an atomic response has taken
+       a beat beyond the credits. The checks of ``overcredit`` apply.
 
 Event counter wrap
 ------------------

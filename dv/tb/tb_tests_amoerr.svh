@@ -232,7 +232,7 @@ task automatic amoerr_test_mixed();
     void'(issue(amoerr_atomic(w, miss, round + 2, 1'b0, round % 2 ? SCOPE_WG : SCOPE_DEV)));
     void'(send_load(w, own));
     void'(send_load(w, miss));
-    void'(send_release(w));
+    wait_accepted(send_release(w));
     link_wait_waves_done(LinkWaiters, what);
     amoerr_wait_release(w, 1, what);
     u_l2.set_read_error_rate(0);
@@ -313,8 +313,8 @@ endtask
 
 // Beats beyond the credits on atomic responses. As in the over-credit test, the response port is
 // held not ready and stores to resident lines keep stage A busy until the L2 runs out of real
-// credits, but three of every four misses are device atomics to fresh lines. Rounds go on until
-// an atomic response has taken a beat beyond the credits after the L2 performed it.
+// credits, but three of every four misses are device atomics to fresh lines. There are at least
+// four rounds, and they go on until an atomic response has taken a beat beyond the credits.
 task automatic amoerr_test_overcredit();
   int unsigned errors_before;
   int unsigned owed_before = u_ref.atomic_errors_owed;
@@ -331,7 +331,8 @@ task automatic amoerr_test_overcredit();
   u_ref.strict_load_errors = 1;
   errors_before            = u_ref.error_responses;
   for (int unsigned round = 0;
-       round < 16 && (u_ref.atomic_errors_owed == owed_before || u_l2.overcredit_pending());
+       round < 16 && (round < 4 || u_ref.atomic_errors_owed == owed_before ||
+                      u_l2.overcredit_pending());
        round++) begin
     if (!u_l2.overcredit_pending()) u_l2.inject_overcredit(2);
     u_coal.set_backpressure(0, round % 3 == 2 ? 0 : 1000, 0, 0);
