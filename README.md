@@ -144,6 +144,9 @@ each one apart.
 
 Each figure was printed by `make test` (seed 1) on both builds. The test that measures it is named
 in the table.
+The RAM macro models of the testbench fill undefined read data from a generator per instance,
+seeded from the run's seed and the instance's name, so a RAM added to the design leaves the
+random traffic of the tests as it was.
 
 | Case | Build | Target | Measured by | Value |
 | --- | --- | --- | --- | --- |
@@ -419,27 +422,19 @@ the guard is needed.
   write pins far earlier in the cycle than a flop needs its data. The write needs a register
   stage of its own, with the link's read of a row just written forwarded from that stage, which
   has not been made.
-- The hot-counter figures move whenever a RAM is added, because the macro models fill their outputs
-  from `$urandom()` in every cycle without a read, from the same stream as the stimulus and the L2
-  model, so the traffic of every random test shifts. The return entry RAM moved them from 181.3 to
-  181.7 and from 184.1 to 182.6 (plain and remote, large build) and from 180.2 to 180.4 and from
-  178.0 to 174.8 (small build, `make test`, seed 1). A trial of 16 more register-file macros in the
-  store path moved them to 176.5, 179.2, 176.5 and 173.1. The design combines as before: the tests
-  sent exactly 61 and 31 `LINK_REDUCE` messages every time, and only the random lane masks changed.
-  The old design with one more register-file model in the testbench gave the figures of the return
-  entry RAM exactly, and over seeds 1 to 5 they moved both ways within the spread between seeds. The
-  macro models do not yet have a generator of their own.
 - A planted fault in a copy of the store path that never marks an entry written through by an
   in-place atomic as waiting for its result passed the five write-combining tests on the large
   build. Whether it can be seen at the ports has not been analysed, and no test is known to catch
   it.
-- The reference model expects the data error of a returning atomic to be reported like a failed
-  write, timed from the last beat of its response or from the credited beat that cut it off. It
-  cannot tell which wave is owed the error of an atomic response that completes with the error
-  flag when the L2 model failed none of its operations (an empty mask, or a cut-off or a beat
-  beyond the credits after the L2 applied it), and it fails the test there. No test makes such a
-  response, because the L2 model cuts off only read responses, the over-credit test sends no
-  atomics and no test sends an atomic with an empty mask.
+- The interface specification and the register reference leave some outcomes open, and the
+  tests accept any of them: which cause bit and line a request with two front-side causes records
+  (the design records one, by a fixed priority), which record two errors reported in one cycle
+  keep, whether every beat of a data response with the error flag reports `LINK_DATA` again,
+  whether a cut-off response also sets `LINK_DATA`, whether a beat beyond the credits also sets
+  `LINK_ACK` or `LINK_TAG`, whether an error response to a returning atomic also sets
+  `LINK_ACK`, and whether a returning atomic with an empty mask answered with the error flag owes
+  its wave an error (the reference model assumes it does). An atomic that the L2 performed before
+  its response was cut off stays in the L2's memory, which the reference model accepts.
 - The proof `link_pool` models an L2 that keeps the link protocol, so cut-off responses and beats
   beyond the credits are checked only by `tb_al1_rsp_buf` and the top-level link tests.
 - The wrap of the event counters is tested at unit level only, by `tb_al1_regs`, which deposits
@@ -450,10 +445,10 @@ the guard is needed.
   counter.
 - The reference model cannot order a remote operation against a pending workgroup atomic, so the
   tests keep remote units off the lines that workgroup atomics use.
-- The check of a returning atomic's data error in the reference model has not been run against a
+- The checks of returning-atomic errors in the reference model have not been run against a
   design with a planted fault.
-- `corner_err_same_cycle` pairs one pipeline error (a store of scope 3) with the two link errors
-  `LINK_DATA` and `LINK_ACK` only, and was run at seed 1 only.
+- `corner_err_pairs` pairs ten error sources but not `LINK_CREDIT`, because the L2 model cannot
+  place a beat beyond the credits at a chosen cycle. It ran at seeds 1 to 3.
 - `ReleaseWithinBound` restarts a wave's count on each store or release of the wave, so a release
   whose wave keeps writing is checked only once the writes stop.
 - The release completion bound of the formal proof `epoch_release` (9 cycles after the last
