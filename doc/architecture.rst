@@ -410,7 +410,8 @@ Write-combining entries
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 Each entry holds a line address, a byte mask, 128 bytes of data, a mask of contributing waves,
-the phase in which each wave joined, and an age counter. Data are per-entry registers.
+the phase in which each wave joined, and an age counter. The data are held in RAM (see Entry data
+below), and the rest of the entry in registers.
 
 .. list-table::
    :header-rows: 1
@@ -442,6 +443,40 @@ which enters the pipe like any other operation and pushes the oldest closed entr
 idle slots and becomes urgent once an entry has been closed for more than 16 cycles or every free
 entry is reserved. An entry returns to ``WC_FREE`` when its last write-data beat is sent. Per-line
 message order is therefore the pipe order.
+
+Entry data
+~~~~~~~~~~
+
+The entry data are kept in one 1R1W RAM per link beat, each with a row of ``LinkBytes`` bytes per
+entry, so a line is written as one row of every RAM in a single cycle. The RAMs have one write
+port, used by three writers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Writer
+     - Stage
+     - Bytes written
+   * - store that opens an entry
+     - C
+     - the whole line, with zeros in the bytes the store does not carry
+   * - store that merges into an open entry
+     - C
+     - the store's bytes
+   * - in-place atomic result
+     - E
+     - the result's bytes, into the entry at the head of the write-through queue
+
+A store at C and an in-place result at E never fall in the same cycle. The result's E cycles
+begin two cycles after its C, and a store reaching C in one of them would have been admitted at A
+while the atomic held the bank slots that the store needs, so stage A holds it back. The store
+path asserts that the two writes never meet.
+
+The write-data channel reads one beat of a pushed entry per cycle, and the RAM returns it in the
+next cycle. An entry is never written while it is read, because stores write only open entries
+and the channel waits for the in-place result of a pushed entry before its first beat. A read and
+a write of one row in the same cycle are asserted never to happen.
 
 Phases and counters
 ~~~~~~~~~~~~~~~~~~~
@@ -545,8 +580,12 @@ atomic when its old line has passed C. A write, reduction or atomic acknowledged
 flag also stays out of the pool until its invalidate is admitted at A.
 
 The write-data channel sends each queued message's ``LinkBeats`` beats in request order, one beat
-per cycle while it holds a write-data credit, reading the entry's data and byte mask by beat. The
-L1 starts with 8 request credits and 8 write-data credits in both builds.
+per cycle while it holds a write-data credit. When a beat is taken, its byte mask is read from the
+entry's registers into the output register, the data of a combining entry are registered as well,
+and the RAM of a write-combining entry is read. In the next cycle ``link_wd_data_o`` takes the
+RAM output directly, without a register of its own, so a beat leaves in the cycle after it is
+taken from either buffer. The L1 starts with 8 request credits and 8 write-data credits in both
+builds.
 
 Response buffer and credits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -624,11 +663,17 @@ RAM wrappers and macro mapping
 
 Every RAM sits behind one of two wrappers. ``al1_ram_sp`` builds an array of at most 4,096 bits
 from flops and tiles a larger one from ``fakeram7_64x256`` for depths up to 64 and
-``fakeram7_256x256`` otherwise. ``al1_ram_1r1w`` uses flops for an array of at most 4,096 bits
-that has fewer than 32 rows or at most 1,024 bits, and otherwise ``fakeregfile_64x64`` for depths
-up to 64 and ``fakeregfile_128x64`` beyond. Macro tiles are padded to whole macro widths. The
-1R1W wrapper returns the write data when a read and a write meet on one address, because the
-macro leaves that read undefined. Both wrappers hold the last read result, because the macro output is valid only
+``fakeram7_256x256`` otherwise. ``al1_ram_1r1w`` uses flops for an array of at most
+``FlopMaxBits`` bits (4,096 by default) that has fewer than 32 rows or at most 1,024 bits, and
+otherwise ``fakeregfile_64x64`` for depths up to 64 and ``fakeregfile_128x64`` beyond. Macro tiles
+are padded to whole macro widths. The write-combining data set ``FlopMaxBits`` to zero, so they
+are placed in macros although each beat RAM holds exactly 4,096 bits in the large build.
+
+The 1R1W wrapper writes under a mask of ``MaskWidth`` bits, each covering an equal part of the
+word, and passes it to the macro's bit mask. Where no mask is connected, whole words are written.
+When a read and a write meet on one address, the wrapper returns the write data, because the
+macro leaves that read undefined. Such a write must therefore cover the whole word, which the
+wrapper asserts. Both wrappers hold the last read result, because the macro output is valid only
 in the cycle after a read.
 
 .. list-table::
@@ -651,14 +696,17 @@ in the cycle after a read.
      - 1R1W
      - 64 x 107, 2 ``fakeregfile_64x64``
      - 32 x 59, 1 ``fakeregfile_64x64``
+   * - write-combining data, one per link beat
+     - 1R1W
+     - 2 of 8 x 512, 16 ``fakeregfile_64x64``
+     - 4 of 4 x 256, 16 ``fakeregfile_64x64``
    * - tag and epoch, one per way
      - 1R1W
      - 8 of 64 x 47, 8 ``fakeregfile_64x64``
      - 4 of 32 x 42, 4 ``fakeregfile_64x64``
 
 Swept sizes with fewer than 32 sets build the tag arrays from flops through the same wrapper. The
-valid bits, pseudo-LRU trees, MSHRs, write-combining data and response buffer lines are flops in
-every build.
+valid bits, pseudo-LRU trees, MSHRs and response buffer lines are flops in every build.
 
 Atomic unit
 -----------

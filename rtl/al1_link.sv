@@ -25,11 +25,12 @@ module al1_link
     input  logic        c_push_read_valid_i,
     input  outq_entry_t c_push_read_i,
 
-    // write data read from the store path
+    // write data read from its buffer, the store path's data in the cycle after the take
     output logic      [ LinkIdxW-1:0] wd_index_o,
     output data_src_e                 wd_src_o,
     output logic      [LinkBeatW-1:0] wd_beat_o,
-    input  logic      [ LinkBits-1:0] wd_data_i,
+    input  logic      [ LinkBits-1:0] wd_cmb_data_i,
+    input  logic      [ LinkBits-1:0] wd_wc_data_i,
     input  logic      [LinkBytes-1:0] wd_mask_i,
     input  logic                      wd_pending_i,
     output logic                      wd_take_o,
@@ -130,6 +131,8 @@ module al1_link
   logic        [             LinkBeatW-1:0] wd_beat_q;
   logic        [             WdCreditW-1:0] wd_credits_q;
   logic        [             WdCreditW-1:0] wd_credits_d;
+  logic                                     wd_from_wc_q;
+  logic        [              LinkBits-1:0] wd_cmb_data_q;
 
   al1_outq #(
       .Depth(OutqDepth)
@@ -274,11 +277,16 @@ module al1_link
 
   always_ff @(posedge clk_i) begin
     if (wd_send) begin
-      link_wd_data_o <= wd_data_i;
+      wd_from_wc_q   <= wd_head_src == DATA_WC;
       link_wd_mask_o <= wd_mask_i;
       link_wd_last_o <= wd_last;
     end
+    if (wd_send && wd_head_src == DATA_CMB) wd_cmb_data_q <= wd_cmb_data_i;
   end
+
+  // A store path beat goes out straight from its ram, whose read takes the place of the
+  // output register.
+  assign link_wd_data_o    = wd_from_wc_q ? wd_wc_data_i : wd_cmb_data_q;
 
   assign read_out_all      = TagSpace'(read_out_q);
   assign write_busy_all    = TagSpace'(write_busy_q);

@@ -47,9 +47,10 @@ module al1_store_path
     input  logic     int_ready_i,
     output int_req_t int_o,
 
-    // write data read by the link
+    // write data read by the link, the data in the cycle after the take
     input  logic [ LinkIdxW-1:0] wd_index_i,
     input  logic [LinkBeatW-1:0] wd_beat_i,
+    input  logic                 wd_take_i,
     output logic [ LinkBits-1:0] wd_data_o,
     output logic [LinkBytes-1:0] wd_mask_o,
     output logic                 wd_pending_o,
@@ -113,7 +114,6 @@ module al1_store_path
   wc_state_e                  state_d       [WcEntries];
   line_addr_t                 line_q        [WcEntries];
   byte_mask_t                 bytes_q       [WcEntries];
-  line_data_t [WcEntries-1:0] data_q;
   logic       [    Waves-1:0] waves_q       [WcEntries];
   logic       [    Waves-1:0] phases_q      [WcEntries];
   logic       [     AgeW-1:0] age_q         [WcEntries];
@@ -349,25 +349,53 @@ module al1_store_path
     end
   end
 
-  // Each entry's data is written in a block of its own with constant indices. Indexing the
-  // entry by slot for every byte gives the synthesis front end a copy of all entries per byte,
-  // which its process passes take minutes to reduce.
-  for (genvar i = 0; i < WcEntries; i++) begin : g_data
-    logic open_entry;
-    logic merge_entry;
-    logic amo_entry;
+  // entry data, one ram per link beat with a row per entry
+  logic                                     data_write;
+  logic       [   EntryW-1:0]               data_row;
+  line_data_t                               data_line;
+  byte_mask_t                               data_mask;
+  logic       [LinkBeats-1:0]               beat_read;
+  logic       [LinkBeats-1:0][LinkBits-1:0] beat_data;
+  logic       [    BeatW-1:0]               read_beat_q;
 
-    assign open_entry  = store_open && free_slot == EntryW'(i);
-    assign merge_entry = store_merge && c_store && hit_slot == EntryW'(i);
-    assign amo_entry   = e_amo_valid_i && through_head == EntryW'(i);
-
-    always_ff @(posedge clk_i) begin
+  // An opening store writes the whole line, with zeros in the bytes it does not carry. A store
+  // at C and an in-place result at E never meet, because both take the same bank slots at A,
+  // so the rams need one write port.
+  always_comb begin
+    data_write = store_open || (store_merge && c_store) || e_amo_valid_i;
+    if (e_amo_valid_i) begin
+      data_row  = through_head;
+      data_line = e_amo_data_i;
+      data_mask = e_amo_mask_i;
+    end else begin
+      data_row = store_open ? free_slot : hit_slot;
       for (int unsigned b = 0; b < LineBytes; b++) begin
-        if (open_entry) data_q[i][8*b+:8] <= c_op_i.mask[b] ? c_data_i[8*b+:8] : 8'h00;
-        if (merge_entry && c_op_i.mask[b]) data_q[i][8*b+:8] <= c_data_i[8*b+:8];
-        if (amo_entry && e_amo_mask_i[b]) data_q[i][8*b+:8] <= e_amo_data_i[8*b+:8];
+        data_line[8*b+:8] = c_op_i.mask[b] ? c_data_i[8*b+:8] : 8'h00;
       end
+      data_mask = store_open ? '1 : c_op_i.mask;
     end
+  end
+
+  // Macros even where the wrapper would keep the beat in flops, because the lines in flops
+  // with their byte write enables were most of the unit's cells.
+  for (genvar k = 0; k < LinkBeats; k++) begin : g_beat
+    assign beat_read[k] = wd_take_i && wd_beat_i[BeatW-1:0] == BeatW'(k);
+
+    al1_ram_1r1w #(
+        .Depth(WcEntries),
+        .Width(LinkBits),
+        .MaskWidth(LinkBytes),
+        .FlopMaxBits(0)
+    ) u_data (
+        .clk_i,
+        .re_i   (beat_read[k]),
+        .raddr_i(wd_index_i[EntryW-1:0]),
+        .rdata_o(beat_data[k]),
+        .we_i   (data_write),
+        .waddr_i(data_row),
+        .wdata_i(data_line[k*LinkBits+:LinkBits]),
+        .wmask_i(data_mask[k*LinkBytes+:LinkBytes])
+    );
   end
 
   // entries written through by in-place atomics wait for their E result
@@ -402,17 +430,18 @@ module al1_store_path
 
   assign wd_pending_o = pending_q[wd_index_i[EntryW-1:0]];
 
-  // write data by link beat
+  // write data by link beat, the mask at once and the data from the ram a cycle later
   always_comb begin
-    logic [LinkBeats-1:0][ LinkBits-1:0] beats;
     logic [LinkBeats-1:0][LinkBytes-1:0] masks;
-    logic [   EntryW-1:0]                slot;
-    slot = wd_index_i[EntryW-1:0];
-    beats = data_q[slot];
-    masks = bytes_q[slot];
-    wd_data_o = beats[wd_beat_i[BeatW-1:0]];
+    masks = bytes_q[wd_index_i[EntryW-1:0]];
     wd_mask_o = masks[wd_beat_i[BeatW-1:0]];
   end
+
+  always_ff @(posedge clk_i) begin
+    if (wd_take_i) read_beat_q <= wd_beat_i[BeatW-1:0];
+  end
+
+  assign wd_data_o = beat_data[read_beat_q];
 
   assign phase_o = phase;
 
@@ -551,6 +580,11 @@ module al1_store_path
   `AL1_ASSERT_NEVER(DrainUnderflow, c_drain && drains_q == '0)
   `AL1_ASSERT_NEVER(DrainsOverflow, int_ready_i && int_kind == INT_DRAIN && drains_q == '1)
   `AL1_ASSERT_NEVER(ReadyWithoutValid, int_ready_i && !int_valid_o)
+  `AL1_ASSERT_NEVER(StoreMeetsAmoResult, (store_open || (store_merge && c_store)) && e_amo_valid_i)
+  `AL1_ASSERT_NEVER(ReadOfWrittenRow, wd_take_i && data_write && data_row == wd_index_i[EntryW-1:0])
+  `AL1_ASSERT(
+      TakeOnPushed,
+      wd_take_i |-> 32'(wd_index_i) < WcEntries && state_q[wd_index_i[EntryW-1:0]] == WC_PUSHED && !pending_q[wd_index_i[EntryW-1:0]])
   `AL1_ASSERT(WdIndexInRange, wd_done_i |-> 32'(wd_done_index_i) < WcEntries)
   `AL1_ASSERT(WdDoneOnPushed, wd_done_i |-> state_q[wd_done_index_i[EntryW-1:0]] == WC_PUSHED)
   `AL1_ASSERT(

@@ -182,7 +182,6 @@ module al1_top
   logic [LinkIdxW-1:0] wd_index;
   data_src_e wd_src;
   logic [LinkBeatW-1:0] wd_beat;
-  logic [LinkBits-1:0] wd_data;
   logic [LinkBytes-1:0] wd_mask;
   logic wd_pending;
   logic wd_take;
@@ -428,6 +427,7 @@ module al1_top
     .int_o(wc_int),
     .wd_index_i(wd_index),
     .wd_beat_i(wd_beat),
+    .wd_take_i(wd_take && wd_src == DATA_WC),
     .wd_data_o(wc_wd_data),
     .wd_mask_o(wc_wd_mask),
     .wd_pending_o(wc_wd_pending),
@@ -475,7 +475,8 @@ module al1_top
     .wd_index_o(wd_index),
     .wd_src_o(wd_src),
     .wd_beat_o(wd_beat),
-    .wd_data_i(wd_data),
+    .wd_cmb_data_i(cmb_wd_data),
+    .wd_wc_data_i(wc_wd_data),
     .wd_mask_i(wd_mask),
     .wd_pending_i(wd_pending),
     .wd_take_o(wd_take),
@@ -572,7 +573,6 @@ module al1_top
   assign c_push_read = amo_push_valid ? amo_push : mshr_push;
 
   // write data by source
-  assign wd_data = wd_src == DATA_CMB ? cmb_wd_data : wc_wd_data;
   assign wd_mask = wd_src == DATA_CMB ? cmb_wd_mask : wc_wd_mask;
   assign wd_pending = wd_src == DATA_CMB ? cmb_wd_pending : wc_wd_pending;
 

@@ -20,7 +20,8 @@ module link_pool_harness
     input logic        c_push_read_valid_i,
     input outq_entry_t c_push_read_i,
 
-    input logic [ LinkBits-1:0] wd_data_i,
+    input logic [ LinkBits-1:0] wd_cmb_data_i,
+    input logic [ LinkBits-1:0] wd_wc_data_i,
     input logic [LinkBytes-1:0] wd_mask_i,
     input logic                 wd_pending_i,
 
@@ -108,7 +109,8 @@ module link_pool_harness
       .wd_index_o(wd_index),
       .wd_src_o(wd_src),
       .wd_beat_o(wd_beat),
-      .wd_data_i,
+      .wd_cmb_data_i,
+      .wd_wc_data_i,
       .wd_mask_i,
       .wd_pending_i,
       .wd_take_o(wd_take),
@@ -466,7 +468,7 @@ module link_pool_harness
   logic unused;
   assign unused = ^{wd_index, wd_src, wd_beat, wd_take, wd_done, wd_done_index, sent_valid,
                     sent_tag, sent_entry, ack_error, d_rsp_data, link_wd_data, link_wd_mask,
-                    link_req.line, link_req.amo, link_req.amo_wide, wd_data_i, wd_mask_i,
-                    link_rsp_data_i, read_busy_q};
+                    link_req.line, link_req.amo, link_req.amo_wide, wd_cmb_data_i, wd_wc_data_i,
+                    wd_mask_i, link_rsp_data_i, read_busy_q};
 
 endmodule

@@ -1,6 +1,6 @@
 module tb_al1_ram;
 
-  localparam int unsigned Cases = 15;
+  localparam int unsigned Cases = 20;
   localparam int unsigned Cycles = 20000;
 
   logic                    clk;
@@ -175,6 +175,69 @@ module tb_al1_ram;
       .done_o  (done[14]),
       .errors_o(errors[14]),
       .checks_o(checks[14])
+  );
+
+  // masked writes: the write-combining shapes in macros and in flops, bit and odd-part masks
+  tb_al1_ram_case #(
+      .Depth(8),
+      .Width(512),
+      .Cycles(Cycles),
+      .MaskWidth(64),
+      .FlopMaxBits(0)
+  ) u_case_8x512_macro (
+      .clk_i   (clk),
+      .done_o  (done[15]),
+      .errors_o(errors[15]),
+      .checks_o(checks[15])
+  );
+
+  tb_al1_ram_case #(
+      .Depth(4),
+      .Width(256),
+      .Cycles(Cycles),
+      .MaskWidth(32),
+      .FlopMaxBits(0)
+  ) u_case_4x256_macro (
+      .clk_i   (clk),
+      .done_o  (done[16]),
+      .errors_o(errors[16]),
+      .checks_o(checks[16])
+  );
+
+  tb_al1_ram_case #(
+      .Depth(8),
+      .Width(512),
+      .Cycles(Cycles),
+      .MaskWidth(64)
+  ) u_case_8x512_flops (
+      .clk_i   (clk),
+      .done_o  (done[17]),
+      .errors_o(errors[17]),
+      .checks_o(checks[17])
+  );
+
+  tb_al1_ram_case #(
+      .Depth(16),
+      .Width(8),
+      .Cycles(Cycles),
+      .MaskWidth(8)
+  ) u_case_16x8_bits (
+      .clk_i   (clk),
+      .done_o  (done[18]),
+      .errors_o(errors[18]),
+      .checks_o(checks[18])
+  );
+
+  tb_al1_ram_case #(
+      .Depth(200),
+      .Width(150),
+      .Cycles(Cycles),
+      .MaskWidth(3)
+  ) u_case_200x150_parts (
+      .clk_i   (clk),
+      .done_o  (done[19]),
+      .errors_o(errors[19]),
+      .checks_o(checks[19])
   );
 
   initial begin

@@ -1,7 +1,10 @@
 module tb_al1_ram_case #(
-    parameter int unsigned Depth  = 16,
-    parameter int unsigned Width  = 8,
-    parameter int unsigned Cycles = 20000
+    parameter int unsigned Depth = 16,
+    parameter int unsigned Width = 8,
+    parameter int unsigned Cycles = 20000,
+    // write mask bits and flop limit of the two-port ram
+    parameter int unsigned MaskWidth = 1,
+    parameter int unsigned FlopMaxBits = 4096
 ) (
     input  logic        clk_i,
     output logic        done_o,
@@ -12,9 +15,11 @@ module tb_al1_ram_case #(
   localparam int unsigned AddrW = $clog2(Depth);
   localparam int unsigned HotAddrs = 4;
   localparam int unsigned MaxReports = 10;
+  localparam int unsigned MaskBits = Width / MaskWidth;
 
   typedef logic [Width-1:0] word_t;
   typedef logic [AddrW-1:0] addr_t;
+  typedef logic [MaskWidth-1:0] mask_t;
 
   // two-port ram
   logic  rf_re;
@@ -23,6 +28,7 @@ module tb_al1_ram_case #(
   logic  rf_we;
   addr_t rf_waddr;
   word_t rf_wdata;
+  mask_t rf_wmask;
 
   // single-port ram
   logic  sp_ce;
@@ -34,6 +40,7 @@ module tb_al1_ram_case #(
   // reference state
   word_t rf_model[Depth];
   bit    rf_known[Depth];
+  mask_t rf_parts[Depth];
   word_t rf_expect;
   bit    rf_expect_known;
   word_t sp_model[Depth];
@@ -44,7 +51,9 @@ module tb_al1_ram_case #(
 
   al1_ram_1r1w #(
       .Depth(Depth),
-      .Width(Width)
+      .Width(Width),
+      .MaskWidth(MaskWidth),
+      .FlopMaxBits(FlopMaxBits)
   ) u_ram_1r1w (
       .clk_i  (clk_i),
       .re_i   (rf_re),
@@ -52,7 +61,8 @@ module tb_al1_ram_case #(
       .rdata_o(rf_rdata),
       .we_i   (rf_we),
       .waddr_i(rf_waddr),
-      .wdata_i(rf_wdata)
+      .wdata_i(rf_wdata),
+      .wmask_i(rf_wmask)
   );
 
   al1_ram_sp #(
@@ -88,6 +98,35 @@ module tb_al1_ram_case #(
     return $urandom_range(99) < percent;
   endfunction
 
+  // whole words, single parts, and random parts in equal shares
+  function automatic mask_t random_mask();
+    mask_t mask;
+    int unsigned kind;
+    kind = $urandom_range(2);
+    case (kind)
+      0: mask = '1;
+      1: begin
+        mask = '0;
+        mask[$urandom_range(MaskWidth-1)] = 1'b1;
+      end
+      default: begin
+        for (int unsigned m = 0; m < MaskWidth; m++) mask[m] = chance(50);
+      end
+    endcase
+    return mask;
+  endfunction
+
+  // masked write into the model; a word is known once every part has been written
+  task automatic model_write(addr_t addr, word_t data, mask_t mask);
+    for (int unsigned m = 0; m < MaskWidth; m++) begin
+      if (mask[m]) begin
+        rf_model[addr][m*MaskBits+:MaskBits] = data[m*MaskBits+:MaskBits];
+        rf_parts[addr][m] = 1'b1;
+      end
+    end
+    rf_known[addr] = rf_parts[addr] == '1;
+  endtask
+
   task automatic report(string name, word_t got, word_t expected);
     errors_o++;
     if (errors_o <= MaxReports) begin
@@ -105,6 +144,7 @@ module tb_al1_ram_case #(
     rf_raddr = '0;
     rf_waddr = '0;
     rf_wdata = '0;
+    rf_wmask = '1;
     sp_ce = 1'b0;
     sp_we = 1'b0;
     sp_addr = '0;
@@ -115,6 +155,7 @@ module tb_al1_ram_case #(
     sp_expect_known = 1'b0;
     for (int unsigned i = 0; i < Depth; i++) begin
       rf_known[i] = 1'b0;
+      rf_parts[i] = '0;
       sp_known[i] = 1'b0;
     end
     hot[0] = '0;
@@ -129,6 +170,8 @@ module tb_al1_ram_case #(
       rf_raddr = random_addr();
       rf_waddr = chance(25) ? rf_raddr : random_addr();
       rf_wdata = random_word();
+      // a read of the row being written takes a whole-word write only
+      rf_wmask = rf_re && rf_waddr == rf_raddr ? '1 : random_mask();
       sp_ce = chance(75);
       sp_we = chance(45);
       sp_addr = random_addr();
@@ -145,10 +188,7 @@ module tb_al1_ram_case #(
           rf_expect_known = rf_known[rf_raddr];
         end
       end
-      if (rf_we) begin
-        rf_model[rf_waddr] = rf_wdata;
-        rf_known[rf_waddr] = 1'b1;
-      end
+      if (rf_we) model_write(rf_waddr, rf_wdata, rf_wmask);
       if (sp_ce && !sp_we) begin
         sp_expect = sp_model[sp_addr];
         sp_expect_known = sp_known[sp_addr];

@@ -2,7 +2,9 @@
 
 module al1_ram_1r1w #(
     parameter int unsigned Depth = 64,
-    parameter int unsigned Width = 32
+    parameter int unsigned Width = 32,
+    parameter int unsigned MaskWidth = 1,
+    parameter int unsigned FlopMaxBits = 4096
 ) (
     input  logic                     clk_i,
     input  logic                     re_i,
@@ -10,11 +12,13 @@ module al1_ram_1r1w #(
     output logic [        Width-1:0] rdata_o,
     input  logic                     we_i,
     input  logic [$clog2(Depth)-1:0] waddr_i,
-    input  logic [        Width-1:0] wdata_i
+    input  logic [        Width-1:0] wdata_i,
+    // whole words where no mask is connected
+    input  logic [    MaskWidth-1:0] wmask_i = '1
 );
 
   localparam int unsigned AddrW = $clog2(Depth);
-  localparam int unsigned FlopMaxBits = 4096;
+  localparam int unsigned MaskBits = Width / MaskWidth;
   localparam int unsigned MacroMinRows = 32;
   localparam int unsigned MacroMinBits = 1024;
 
@@ -47,7 +51,10 @@ module al1_ram_1r1w #(
 
     // plain always, because the power-up fill also writes mem_q
     always @(posedge clk_i) begin
-      if (we_i) mem_q[waddr_i] <= wdata_i;
+      for (int unsigned m = 0; m < MaskWidth; m++) begin
+        if (we_i && wmask_i[m])
+          mem_q[waddr_i][m*MaskBits+:MaskBits] <= wdata_i[m*MaskBits+:MaskBits];
+      end
     end
 
     always_ff @(posedge clk_i) begin
@@ -68,14 +75,22 @@ module al1_ram_1r1w #(
     logic [      Rows-1:0] row_re;
     logic [      Rows-1:0] row_we;
     logic [  PadWidth-1:0] wdata_pad;
+    logic [     Width-1:0] wmask_bits;
+    logic [  PadWidth-1:0] wmask_pad;
     logic [  PadWidth-1:0] row_rdata    [Rows];
     logic [  PadWidth-1:0] macro_rdata;
     logic                  macro_read_q;
     logic [     Width-1:0] hold_q;
 
+    for (genvar m = 0; m < MaskWidth; m++) begin : g_mask
+      assign wmask_bits[m*MaskBits+:MaskBits] = {MaskBits{wmask_i[m]}};
+    end
+
     always_comb begin
       wdata_pad = '0;
+      wmask_pad = '0;
       wdata_pad[Width-1:0] = wdata_i;
+      wmask_pad[Width-1:0] = wmask_bits;
     end
 
     // row select
@@ -125,7 +140,7 @@ module al1_ram_1r1w #(
               .raddr_in (macro_raddr),
               .waddr_in (macro_waddr),
               .wdata_in (wdata_pad[c*MacroWidth+:MacroWidth]),
-              .wmask_in ({MacroWidth{1'b1}}),
+              .wmask_in (wmask_pad[c*MacroWidth+:MacroWidth]),
               .rdata_out(row_rdata[r][c*MacroWidth+:MacroWidth])
           );
         end else begin : g_128x64
@@ -137,7 +152,7 @@ module al1_ram_1r1w #(
               .raddr_in (macro_raddr),
               .waddr_in (macro_waddr),
               .wdata_in (wdata_pad[c*MacroWidth+:MacroWidth]),
-              .wmask_in ({MacroWidth{1'b1}}),
+              .wmask_in (wmask_pad[c*MacroWidth+:MacroWidth]),
               .rdata_out(row_rdata[r][c*MacroWidth+:MacroWidth])
           );
         end
@@ -145,8 +160,8 @@ module al1_ram_1r1w #(
     end
 
     // A read of the word being written takes the write data, because the macro leaves that
-    // read undefined. hold_q keeps the last result, because the macro output is valid only in
-    // the cycle after a read.
+    // read undefined, so such a write must cover the whole word. hold_q keeps the last result,
+    // because the macro output is valid only in the cycle after a read.
     always_ff @(posedge clk_i) begin
       macro_read_q <= re_i && !collide;
       if (re_i && collide) hold_q <= wdata_i;
@@ -167,7 +182,11 @@ module al1_ram_1r1w #(
     `AL1_ASSERT(WriteAddrInRange, we_i |-> waddr_i < AddrW'(Depth), clk_i, 1'b1)
   end
 
+  // a read of the row being written sees no old bits
+  `AL1_ASSERT_NEVER(PartialWriteRead, collide && wmask_i != '1, clk_i, 1'b1)
+
   `AL1_ASSERT_INIT(DepthAtLeastTwo, Depth >= 2)
   `AL1_ASSERT_INIT(WidthAtLeastOne, Width >= 1)
+  `AL1_ASSERT_INIT(MaskDividesWidth, MaskWidth >= 1 && Width % MaskWidth == 0)
 
 endmodule
