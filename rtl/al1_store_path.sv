@@ -350,17 +350,28 @@ module al1_store_path
   end
 
   // entry data, one ram per link beat with a row per entry
-  logic                                     data_write;
-  logic       [   EntryW-1:0]               data_row;
-  line_data_t                               data_line;
-  byte_mask_t                               data_mask;
-  logic       [LinkBeats-1:0]               beat_read;
-  logic       [LinkBeats-1:0][LinkBits-1:0] beat_data;
-  logic       [    BeatW-1:0]               read_beat_q;
+  logic                                      data_write;
+  logic       [   EntryW-1:0]                data_row;
+  line_data_t                                data_line;
+  byte_mask_t                                data_mask;
+  logic       [LinkBeats-1:0]                data_beat_write;
+  logic       [LinkBeats-1:0]                data_beat_whole;
+  logic       [LinkBeats-1:0]                beat_read;
+  logic       [LinkBeats-1:0][ LinkBits-1:0] beat_data;
+  logic       [    BeatW-1:0]                read_beat_q;
+
+  // write stage
+  logic       [LinkBeats-1:0]                stage_write_q;
+  logic       [LinkBeats-1:0]                stage_whole_q;
+  logic       [   EntryW-1:0]                stage_row_q;
+  logic       [LinkBeats-1:0][ LinkBits-1:0] stage_line_q;
+  logic       [LinkBeats-1:0][LinkBytes-1:0] stage_mask_q;
+  logic                                      stage_conflict;
+  logic                                      forward_q;
 
   // An opening store writes the whole line, with zeros in the bytes it does not carry. A store
   // at C and an in-place result at E never meet, because both take the same bank slots at A,
-  // so the rams need one write port.
+  // so one write stage is enough.
   always_comb begin
     data_write = store_open || (store_merge && c_store) || e_amo_valid_i;
     if (e_amo_valid_i) begin
@@ -373,6 +384,33 @@ module al1_store_path
         data_line[8*b+:8] = c_op_i.mask[b] ? c_data_i[8*b+:8] : 8'h00;
       end
       data_mask = store_open ? '1 : c_op_i.mask;
+    end
+
+    for (int unsigned k = 0; k < LinkBeats; k++) begin
+      data_beat_write[k] = data_write && |data_mask[k*LinkBytes+:LinkBytes];
+      data_beat_whole[k] = &data_mask[k*LinkBytes+:LinkBytes];
+    end
+  end
+
+  // Every write is registered and reaches the macros a cycle later, because the store's write
+  // enable is decided from the in-place test at C and the macros need their write pins early.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_write_q <= '0;
+      forward_q <= 1'b0;
+    end else begin
+      stage_write_q <= data_beat_write;
+      forward_q <= wd_take_i && data_beat_write[wd_beat_i[BeatW-1:0]] &&
+          data_row == wd_index_i[EntryW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (data_write) begin
+      stage_whole_q <= data_beat_whole;
+      stage_row_q   <= data_row;
+      stage_line_q  <= data_line;
+      stage_mask_q  <= data_mask;
     end
   end
 
@@ -391,10 +429,10 @@ module al1_store_path
         .re_i   (beat_read[k]),
         .raddr_i(wd_index_i[EntryW-1:0]),
         .rdata_o(beat_data[k]),
-        .we_i   (data_write),
-        .waddr_i(data_row),
-        .wdata_i(data_line[k*LinkBits+:LinkBits]),
-        .wmask_i(data_mask[k*LinkBytes+:LinkBytes])
+        .we_i   (stage_write_q[k]),
+        .waddr_i(stage_row_q),
+        .wdata_i(stage_line_q[k]),
+        .wmask_i(stage_mask_q[k])
     );
   end
 
@@ -428,7 +466,13 @@ module al1_store_path
     end
   end
 
-  assign wd_pending_o = pending_q[wd_index_i[EntryW-1:0]];
+  // A beat is not read while the write stage writes part of it in the same row, because the
+  // macro scrambles that read and its old bytes cannot be recovered. Only an in-place result
+  // for an entry already pushed can be there, so the channel waits a cycle at most.
+  assign stage_conflict = stage_write_q[wd_beat_i[BeatW-1:0]] &&
+      !stage_whole_q[wd_beat_i[BeatW-1:0]] && stage_row_q == wd_index_i[EntryW-1:0];
+
+  assign wd_pending_o = pending_q[wd_index_i[EntryW-1:0]] || stage_conflict;
 
   // write data by link beat, the mask at once and the data from the ram a cycle later
   always_comb begin
@@ -441,7 +485,15 @@ module al1_store_path
     if (wd_take_i) read_beat_q <= wd_beat_i[BeatW-1:0];
   end
 
-  assign wd_data_o = beat_data[read_beat_q];
+  // bytes written in the cycle of the read come from the write stage
+  always_comb begin
+    wd_data_o = beat_data[read_beat_q];
+    if (forward_q) begin
+      for (int unsigned b = 0; b < LinkBytes; b++) begin
+        if (stage_mask_q[read_beat_q][b]) wd_data_o[8*b+:8] = stage_line_q[read_beat_q][8*b+:8];
+      end
+    end
+  end
 
   assign phase_o = phase;
 
@@ -590,9 +642,45 @@ module al1_store_path
   `AL1_ASSERT(
       SentWriteOnPushed,
       sent_valid_i && sent_entry_i.kind == LINK_WRITE && sent_entry_i.data_src == DATA_WC |-> 32'(sent_entry_i.index) < WcEntries && state_q[sent_entry_i.index[EntryW-1:0]] == WC_PUSHED)
+  `AL1_ASSERT_NEVER(TakeMeetsPartialWrite, wd_take_i && stage_conflict)
+  `AL1_ASSERT(ForwardOnlyFromStage, forward_q |-> stage_write_q[read_beat_q])
   `AL1_ASSERT_KNOWN(PushValidKnown, c_push_valid_o)
   `AL1_ASSERT_KNOWN(IntValidKnown, int_valid_o)
   `AL1_ASSERT_INIT(EntriesInRange, WcEntries >= 2 && WcEntries <= 32)
   `AL1_ASSERT_INIT(LinkBeatsLegal, LinkBeats * LinkBytes == LineBytes && LinkBeats <= MaxLinkBeats)
+
+`ifndef SYNTHESIS
+  // entry data kept as plain flops, against which every beat read is checked
+  line_data_t                shadow_q         [WcEntries];
+  line_data_t                shadow_next;
+  logic       [LinkBits-1:0] expected_q;
+  logic                      expected_valid_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned b = 0; b < LineBytes; b++) begin
+      if (data_write && data_mask[b]) shadow_q[data_row][8*b+:8] <= data_line[8*b+:8];
+    end
+  end
+
+  always_comb begin
+    shadow_next = shadow_q[wd_index_i[EntryW-1:0]];
+    for (int unsigned b = 0; b < LineBytes; b++) begin
+      if (data_write && data_mask[b] && data_row == wd_index_i[EntryW-1:0]) begin
+        shadow_next[8*b+:8] = data_line[8*b+:8];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) expected_valid_q <= 1'b0;
+    else expected_valid_q <= wd_take_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wd_take_i) expected_q <= shadow_next[32'(wd_beat_i[BeatW-1:0])*LinkBits+:LinkBits];
+  end
+
+  `AL1_ASSERT(ReadSeesNewestBytes, expected_valid_q |-> wd_data_o == expected_q)
+`endif
 
 endmodule
