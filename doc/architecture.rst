@@ -448,8 +448,8 @@ Entry data
 ~~~~~~~~~~
 
 The entry data are kept in one 1R1W RAM per link beat, each with a row of ``LinkBytes`` bytes per
-entry, so a line is written as one row of every RAM in a single cycle. The RAMs have one write
-port, used by three writers.
+entry, so a line is written as one row of every RAM in a single cycle. Three writers share one
+write port.
 
 .. list-table::
    :header-rows: 1
@@ -473,10 +473,53 @@ begin two cycles after its C, and a store reaching C in one of them would have b
 while the atomic held the bank slots that the store needs, so stage A holds it back. The store
 path asserts that the two writes never meet.
 
+Each write is captured in a write stage of flops (row, byte mask, line data and a write enable per
+link beat) and is written into the RAMs from there in the next cycle, so nothing but flops drives
+the macros' write pins. A beat RAM is enabled only when the write has bytes in its beat. The
+write stage holds one write, which is enough because at most one writer is active per cycle.
+Writes to one row keep their order, because each reaches the RAMs exactly one cycle after its
+writer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Register
+     - Contents
+   * - ``stage_write_q``
+     - write enable of each beat RAM, reset to zero
+   * - ``stage_whole_q``
+     - each beat's bytes are all written
+   * - ``stage_row_q``
+     - entry written
+   * - ``stage_mask_q``
+     - byte mask of the line
+   * - ``stage_line_q``
+     - line data
+   * - ``forward_q``
+     - the beat read in the previous cycle takes bytes from the write stage
+
 The write-data channel reads one beat of a pushed entry per cycle, and the RAM returns it in the
-next cycle. An entry is never written while it is read, because stores write only open entries
-and the channel waits for the in-place result of a pushed entry before its first beat. A read and
-a write of one row in the same cycle are asserted never to happen.
+next cycle. A read returns the newest bytes of its row in two cases:
+
+* When a writer writes the row in the cycle of the read, the RAM returns the old bytes and the
+  written bytes are merged over them from the write stage by byte mask in the next cycle
+  (``forward_q``).
+* When the write stage writes the whole beat of the row in the cycle of the read, the wrapper
+  returns the write data without reading the macro.
+
+The macro leaves a read undefined when the same row is written in that cycle, so the old bytes
+of a partly written beat cannot be recovered. The store path therefore reports the entry as
+pending (``wd_pending_o``) for that cycle, and the channel takes the beat one cycle later. Only
+an in-place result for an entry that has already been pushed can reach the write stage while
+the channel reads that entry, because stores write only open entries. The channel then loses
+one cycle, and the streaming and hot-counter rates do not depend on it. The entry's data-pending
+bit is kept as before and still clears at the result's last E cycle.
+
+In simulation the store path keeps a copy of the entry data in plain registers, written by the
+same writers in the writer's cycle, and asserts that every beat read returns that copy's bytes
+(``ReadSeesNewestBytes``). It also asserts that a read never meets a partial write of its beat
+in the write stage, and that a store and an in-place result never write in one cycle.
 
 Phases and counters
 ~~~~~~~~~~~~~~~~~~~
@@ -583,8 +626,8 @@ The write-data channel sends each queued message's ``LinkBeats`` beats in reques
 per cycle while it holds a write-data credit. When a beat is taken, its byte mask is read from the
 entry's registers into the output register, the data of a combining entry are registered as well,
 and the RAM of a write-combining entry is read. In the next cycle ``link_wd_data_o`` takes the
-RAM output directly, without a register of its own, so a beat leaves in the cycle after it is
-taken from either buffer. The L1 starts with 8 request credits and 8 write-data credits in both
+RAM output with any bytes forwarded from the write stage, without a register of its own, so a
+beat leaves in the cycle after it is taken from either buffer. The L1 starts with 8 request credits and 8 write-data credits in both
 builds.
 
 Response buffer and credits
