@@ -371,7 +371,8 @@ module al1_store_path
 
   // An opening store writes the whole line, with zeros in the bytes it does not carry. A store
   // at C and an in-place result at E never meet, because both take the same bank slots at A,
-  // so one write stage is enough.
+  // so one write stage is enough. Row and mask are chosen from the line lookup alone, because
+  // the in-place test at C is late and should reach only the write enables.
   always_comb begin
     data_write = store_open || (store_merge && c_store) || e_amo_valid_i;
     if (e_amo_valid_i) begin
@@ -379,11 +380,11 @@ module al1_store_path
       data_line = e_amo_data_i;
       data_mask = e_amo_mask_i;
     end else begin
-      data_row = store_open ? free_slot : hit_slot;
+      data_row = hit_open ? hit_slot : free_slot;
       for (int unsigned b = 0; b < LineBytes; b++) begin
         data_line[8*b+:8] = c_op_i.mask[b] ? c_data_i[8*b+:8] : 8'h00;
       end
-      data_mask = store_open ? '1 : c_op_i.mask;
+      data_mask = hit_open ? c_op_i.mask : '1;
     end
 
     for (int unsigned k = 0; k < LinkBeats; k++) begin
@@ -405,13 +406,12 @@ module al1_store_path
     end
   end
 
+  // payload loaded every cycle, so that no enable fans out from the late write decision
   always_ff @(posedge clk_i) begin
-    if (data_write) begin
-      stage_whole_q <= data_beat_whole;
-      stage_row_q   <= data_row;
-      stage_line_q  <= data_line;
-      stage_mask_q  <= data_mask;
-    end
+    stage_whole_q <= data_beat_whole;
+    stage_row_q   <= data_row;
+    stage_line_q  <= data_line;
+    stage_mask_q  <= data_mask;
   end
 
   // Macros even where the wrapper would keep the beat in flops, because the lines in flops
