@@ -475,10 +475,11 @@ path asserts that the two writes never meet.
 
 Each write is captured in a write stage of flops (row, byte mask, line data and a write enable per
 link beat) and is written into the RAMs from there in the next cycle, so nothing but flops drives
-the macros' write pins. A beat RAM is enabled only when the write has bytes in its beat. The
-write stage holds one write, which is enough because at most one writer is active per cycle.
-Writes to one row keep their order, because each reaches the RAMs exactly one cycle after its
-writer.
+the macros' write pins. The row and mask are chosen from the line lookup and loaded every cycle,
+so the in-place decision at C reaches only the write enables. A beat RAM is enabled only when the
+write has bytes in its beat. The write stage holds one write, which is enough because at most one
+writer is active per cycle. Writes to one row keep their order, because each reaches the RAMs one
+cycle after its writer.
 
 .. list-table::
    :header-rows: 1
