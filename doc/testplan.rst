@@ -483,6 +483,15 @@ The L2 model can return write-data credits on a delay of its own for them.
        lines are opened one at a time up to ``WcEntries - 2`` and none may leave, because the
        reset freed every entry and reservation. At least six resets must find stores that the L2
        had not performed, and one must find write data waiting.
+   * - ``wc_stage_race``
+     - On fresh resident lines, a store of one wave opens an entry and a store of a second wave
+       opens another, whose release and an in-place atomic of the first wave on the first line
+       follow 12 cycles before to 3 cycles after the 24-cycle ``WC_TIMEOUT``, zero to two cycles
+       apart, in 48 rounds. The atomic can then merge in the cycle its entry times out, and a
+       drain admitted for the released entry pushes the older entry, so the write-data channel
+       asks for its first beat while the result is in the write stage. On the large build at
+       least one beat must wait for the write stage. The small build writes the first beats
+       of a result one cycle earlier, so no beat waits there, and only the data are checked.
 
 All five passed at seed 1 on both builds, each in 8 to 17 s on the large build and 5 to 10 s on
 the small one. The faults below are deliberate test bugs, each planted in a copy of

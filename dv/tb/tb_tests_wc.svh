@@ -10,6 +10,18 @@ always @(posedge clk) begin
   if (rst_n && u_l2.awaiting_data.size() != 0 && u_l2.l1_wd_credits == 0) wc_wd_starved++;
 end
 
+// cycles in which nothing but a partial write of the same beat in the write stage keeps the
+// write-data channel from a write-combining beat
+longint wc_stage_holds = 0;
+
+always @(posedge clk) begin
+  if (rst_n && u_dut.u_store_path.stage_conflict && !u_dut.u_link.wd_empty &&
+      u_dut.u_link.wd_credits_q != 0 && u_dut.u_link.wd_head_src == DATA_WC &&
+      !u_dut.u_store_path.pending_q[u_dut.u_store_path.stage_row_q]) begin
+    wc_stage_holds++;
+  end
+end
+
 // one byte, one word, a few words, random bytes, sparse bytes or the whole line, never empty
 function automatic byte_mask_t wc_mask();
   byte_mask_t mask;
@@ -675,8 +687,57 @@ task automatic wc_test_reset();
   end
 endtask
 
+// An in-place atomic merges into an entry in the cycle its timeout closes it, while a drain
+// admitted for another closed entry reaches C next and pushes the older one, so the channel can
+// ask for the entry's first beat while the result is still in the write stage. The release and
+// atomic are swept across the timeout cycle.
+task automatic wc_test_stage_race();
+  int unsigned timeout = 24;
+  longint holds = wc_stage_holds;
+  u_l2.set_random_latency(4, 20);
+  u_l2.set_credit_delay(0, 1);
+  set_cmb_timeout(200);
+  set_timeouts(timeout, 200);
+  for (int unsigned round = 0; round < 48; round++) begin
+    line_addr_t r = fresh_line();
+    line_addr_t q = fresh_line();
+    int unsigned offset = timeout - 12 + round / 3;
+    int unsigned gap = round % 3;
+    bit wide = round[2];
+    lane_mask_t lanes = sparse_lanes() | lane_mask_t'(1);
+    void'(send_load(0, r));
+    wait_quiet();
+    void'(send_store(0, r, wc_mask()));
+    void'(send_store(1, q, wc_mask()));
+    wait_cycles(offset);
+    void'(send_release(1));
+    wait_cycles(gap);
+    void'(send_atomic(
+        0,
+        r,
+        atomic_mask(
+            wide, lanes
+        ),
+        amo_e'(round % 8),
+        wide,
+        1'b0,
+        SCOPE_WG,
+        atomic_operands(
+            wide)
+    ));
+    wait_quiet();
+    wc_settle();
+  end
+  $display("%0d cycles in which a beat waited for the write stage", wc_stage_holds - holds);
+  if (Large && wc_stage_holds == holds) begin
+    u_ref.fail("no write-combining beat met a partial write of its row in the write stage");
+  end
+  drain_all();
+endtask
+
 `TB_TEST("wc_merge", wc_test_merge())
 `TB_TEST("wc_line_byte", wc_test_line_byte())
 `TB_TEST("wc_inplace", wc_test_inplace())
 `TB_TEST("wc_wd_backpressure", wc_test_wd_backpressure())
 `TB_TEST("wc_reset", wc_test_reset())
+`TB_TEST("wc_stage_race", wc_test_stage_race())
