@@ -494,7 +494,9 @@ The L2 model can return write-data credits on a delay of its own for them.
        of a result one cycle earlier, so no beat waits there, and only the data are checked.
 
 All five passed at seed 1 on both builds, each in 8 to 17 s on the large build and 5 to 10 s on
-the small one. The faults below are deliberate test bugs, each planted in a copy of
+the small one. With the entry data in register-file macros behind the write stage, all six passed
+at seed 1 on both builds. In ``wc_stage_race`` one beat waited for the write stage on the large
+build and none on the small one. The faults below are deliberate test bugs, each planted in a copy of
 ``al1_store_path`` and never in the product, and each made the tests named fail at seed 1 on the
 small build. Where a test failed on an assertion of the store path rather
 than on a check of the testbench, the assertion is named.
