@@ -497,17 +497,13 @@ cycle after its writer.
      - byte mask of the line
    * - ``stage_line_q``
      - line data
-   * - ``forward_q``
-     - the beat read in the previous cycle takes bytes from the write stage
 
 The write-data channel reads one beat of a pushed entry per cycle, and the RAM returns it in the
-next cycle. A read returns the newest bytes of its row in two cases:
-
-* When a writer writes the row in the cycle of the read, the RAM returns the old bytes and the
-  written bytes are merged over them from the write stage by byte mask in the next cycle
-  (``forward_q``).
-* When the write stage writes the whole beat of the row in the cycle of the read, the wrapper
-  returns the write data without reading the macro.
+next cycle. A read never meets a writer of its row in the same cycle, because stores and
+in-place atomics at C write only open entries, and an in-place result at E is written while its
+entry is still pending (the assertion ``ReadOfWrittenRow`` checks this). When the write stage
+writes the whole beat of the row in the cycle of the read, the wrapper returns the write data
+without reading the macro.
 
 The macro leaves a read undefined when the same row is written in that cycle, so the old bytes
 of a partly written beat cannot be recovered. The store path therefore reports the entry as
@@ -627,7 +623,7 @@ The write-data channel sends each queued message's ``LinkBeats`` beats in reques
 per cycle while it holds a write-data credit. When a beat is taken, its byte mask is read from the
 entry's registers into the output register, the data of a combining entry are registered as well,
 and the RAM of a write-combining entry is read. In the next cycle ``link_wd_data_o`` takes the
-RAM output with any bytes forwarded from the write stage, without a register of its own, so a
+RAM output, without a register of its own, so a
 beat leaves in the cycle after it is taken from either buffer. The L1 starts with 8 request credits and 8 write-data credits in both
 builds.
 

@@ -367,7 +367,6 @@ module al1_store_path
   logic       [LinkBeats-1:0][ LinkBits-1:0] stage_line_q;
   logic       [LinkBeats-1:0][LinkBytes-1:0] stage_mask_q;
   logic                                      stage_conflict;
-  logic                                      forward_q;
 
   // An opening store writes the whole line, with zeros in the bytes it does not carry. A store
   // at C and an in-place result at E never meet, because both take the same bank slots at A,
@@ -398,11 +397,8 @@ module al1_store_path
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_write_q <= '0;
-      forward_q <= 1'b0;
     end else begin
       stage_write_q <= data_beat_write;
-      forward_q <= wd_take_i && data_beat_write[wd_beat_i[BeatW-1:0]] &&
-          data_row == wd_index_i[EntryW-1:0];
     end
   end
 
@@ -485,15 +481,9 @@ module al1_store_path
     if (wd_take_i) read_beat_q <= wd_beat_i[BeatW-1:0];
   end
 
-  // bytes written in the cycle of the read come from the write stage
-  always_comb begin
-    wd_data_o = beat_data[read_beat_q];
-    if (forward_q) begin
-      for (int unsigned b = 0; b < LinkBytes; b++) begin
-        if (stage_mask_q[read_beat_q][b]) wd_data_o[8*b+:8] = stage_line_q[read_beat_q][8*b+:8];
-      end
-    end
-  end
+  // A writer never meets a read of its row in the read's cycle (ReadOfWrittenRow), so the
+  // RAM output is the newest data once the write stage has been waited out.
+  assign wd_data_o = beat_data[read_beat_q];
 
   assign phase_o = phase;
 
@@ -643,7 +633,6 @@ module al1_store_path
       SentWriteOnPushed,
       sent_valid_i && sent_entry_i.kind == LINK_WRITE && sent_entry_i.data_src == DATA_WC |-> 32'(sent_entry_i.index) < WcEntries && state_q[sent_entry_i.index[EntryW-1:0]] == WC_PUSHED)
   `AL1_ASSERT_NEVER(TakeMeetsPartialWrite, wd_take_i && stage_conflict)
-  `AL1_ASSERT(ForwardOnlyFromStage, forward_q |-> stage_write_q[read_beat_q])
   `AL1_ASSERT_KNOWN(PushValidKnown, c_push_valid_o)
   `AL1_ASSERT_KNOWN(IntValidKnown, int_valid_o)
   `AL1_ASSERT_INIT(EntriesInRange, WcEntries >= 2 && WcEntries <= 32)
