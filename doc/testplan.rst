@@ -515,9 +515,20 @@ The L2 model can return write-data credits on a delay of its own for them.
        lines are opened one at a time up to ``WcEntries - 2`` and none may leave, because the
        reset freed every entry and reservation. At least six resets must find stores that the L2
        had not performed, and one must find write data waiting.
+   * - ``wc_stage_race``
+     - On fresh resident lines, a store of one wave opens an entry and a store of a second wave
+       opens another, whose release and an in-place atomic of the first wave on the first line
+       follow 12 cycles before to 3 cycles after the 24-cycle ``WC_TIMEOUT``, zero to two cycles
+       apart, in 48 rounds. The atomic can then merge in the cycle its entry times out, and a
+       drain admitted for the released entry pushes the older entry, so the write-data channel
+       asks for its first beat while the result is in the write stage. On the large build at
+       least one beat must wait for the write stage. The small build writes the first beats
+       of a result one cycle earlier, so no beat waits there, and only the data are checked.
 
 All five passed at seed 1 on both builds, each in 8 to 17 s on the large build and 5 to 10 s on
-the small one. The faults below are deliberate test bugs, each planted in a copy of
+the small one. With the entry data in register-file macros behind the write stage, all six passed
+at seed 1 on both builds. In ``wc_stage_race`` one beat waited for the write stage on the large
+build and none on the small one. The faults below are deliberate test bugs, each planted in a copy of
 ``al1_store_path`` and never in the product, and each made the tests named fail at seed 1 on the
 small build. Where a test failed on an assertion of the store path rather
 than on a check of the testbench, the assertion is named.

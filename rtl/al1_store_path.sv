@@ -47,9 +47,10 @@ module al1_store_path
     input  logic     int_ready_i,
     output int_req_t int_o,
 
-    // write data read by the link
+    // write data read by the link, the data in the cycle after the take
     input  logic [ LinkIdxW-1:0] wd_index_i,
     input  logic [LinkBeatW-1:0] wd_beat_i,
+    input  logic                 wd_take_i,
     output logic [ LinkBits-1:0] wd_data_o,
     output logic [LinkBytes-1:0] wd_mask_o,
     output logic                 wd_pending_o,
@@ -113,7 +114,6 @@ module al1_store_path
   wc_state_e                  state_d       [WcEntries];
   line_addr_t                 line_q        [WcEntries];
   byte_mask_t                 bytes_q       [WcEntries];
-  line_data_t [WcEntries-1:0] data_q;
   logic       [    Waves-1:0] waves_q       [WcEntries];
   logic       [    Waves-1:0] phases_q      [WcEntries];
   logic       [     AgeW-1:0] age_q         [WcEntries];
@@ -350,25 +350,87 @@ module al1_store_path
     end
   end
 
-  // Each entry's data is written in a block of its own with constant indices. Indexing the
-  // entry by slot for every byte gives the synthesis front end a copy of all entries per byte,
-  // which its process passes take minutes to reduce.
-  for (genvar i = 0; i < WcEntries; i++) begin : g_data
-    logic open_entry;
-    logic merge_entry;
-    logic amo_entry;
+  // entry data, one ram per link beat with a row per entry
+  logic                                      data_write;
+  logic       [   EntryW-1:0]                data_row;
+  line_data_t                                data_line;
+  byte_mask_t                                data_mask;
+  logic       [LinkBeats-1:0]                data_beat_write;
+  logic       [LinkBeats-1:0]                data_beat_whole;
+  logic       [LinkBeats-1:0]                beat_read;
+  logic       [LinkBeats-1:0][ LinkBits-1:0] beat_data;
+  logic       [    BeatW-1:0]                read_beat_q;
 
-    assign open_entry  = store_open && free_slot == EntryW'(i);
-    assign merge_entry = store_merge && c_store && hit_slot == EntryW'(i);
-    assign amo_entry   = e_amo_valid_i && through_head == EntryW'(i);
+  // write stage
+  logic       [LinkBeats-1:0]                stage_write_q;
+  logic       [LinkBeats-1:0]                stage_whole_q;
+  logic       [   EntryW-1:0]                stage_row_q;
+  logic       [LinkBeats-1:0][ LinkBits-1:0] stage_line_q;
+  logic       [LinkBeats-1:0][LinkBytes-1:0] stage_mask_q;
+  logic                                      stage_conflict;
 
-    always_ff @(posedge clk_i) begin
+  // An opening store writes the whole line, with zeros in the bytes it does not carry. A store
+  // at C and an in-place result at E never meet, because both take the same bank slots at A,
+  // so one write stage is enough. Row and mask are chosen from the line lookup alone, because
+  // the in-place test at C is late and should reach only the write enables.
+  always_comb begin
+    data_write = store_open || (store_merge && c_store) || e_amo_valid_i;
+    if (e_amo_valid_i) begin
+      data_row  = through_head;
+      data_line = e_amo_data_i;
+      data_mask = e_amo_mask_i;
+    end else begin
+      data_row = hit_open ? hit_slot : free_slot;
       for (int unsigned b = 0; b < LineBytes; b++) begin
-        if (open_entry) data_q[i][8*b+:8] <= c_op_i.mask[b] ? c_data_i[8*b+:8] : 8'h00;
-        if (merge_entry && c_op_i.mask[b]) data_q[i][8*b+:8] <= c_data_i[8*b+:8];
-        if (amo_entry && e_amo_mask_i[b]) data_q[i][8*b+:8] <= e_amo_data_i[8*b+:8];
+        data_line[8*b+:8] = c_op_i.mask[b] ? c_data_i[8*b+:8] : 8'h00;
       end
+      data_mask = hit_open ? c_op_i.mask : '1;
     end
+
+    for (int unsigned k = 0; k < LinkBeats; k++) begin
+      data_beat_write[k] = data_write && |data_mask[k*LinkBytes+:LinkBytes];
+      data_beat_whole[k] = &data_mask[k*LinkBytes+:LinkBytes];
+    end
+  end
+
+  // Every write is registered and reaches the macros a cycle later, because the store's write
+  // enable is decided from the in-place test at C and the macros need their write pins early.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_write_q <= '0;
+    end else begin
+      stage_write_q <= data_beat_write;
+    end
+  end
+
+  // payload loaded every cycle, so that no enable fans out from the late write decision
+  always_ff @(posedge clk_i) begin
+    stage_whole_q <= data_beat_whole;
+    stage_row_q   <= data_row;
+    stage_line_q  <= data_line;
+    stage_mask_q  <= data_mask;
+  end
+
+  // Macros even where the wrapper would keep the beat in flops, because the lines in flops
+  // with their byte write enables were most of the unit's cells.
+  for (genvar k = 0; k < LinkBeats; k++) begin : g_beat
+    assign beat_read[k] = wd_take_i && wd_beat_i[BeatW-1:0] == BeatW'(k);
+
+    al1_ram_1r1w #(
+        .Depth(WcEntries),
+        .Width(LinkBits),
+        .MaskWidth(LinkBytes),
+        .FlopMaxBits(0)
+    ) u_data (
+        .clk_i,
+        .re_i   (beat_read[k]),
+        .raddr_i(wd_index_i[EntryW-1:0]),
+        .rdata_o(beat_data[k]),
+        .we_i   (stage_write_q[k]),
+        .waddr_i(stage_row_q),
+        .wdata_i(stage_line_q[k]),
+        .wmask_i(stage_mask_q[k])
+    );
   end
 
   // entries written through by in-place atomics wait for their E result
@@ -401,19 +463,28 @@ module al1_store_path
     end
   end
 
-  assign wd_pending_o = pending_q[wd_index_i[EntryW-1:0]];
+  // A beat is not read while the write stage writes part of it in the same row, because the
+  // macro scrambles that read and its old bytes cannot be recovered. Only an in-place result
+  // for an entry already pushed can be there, so the channel waits a cycle at most.
+  assign stage_conflict = stage_write_q[wd_beat_i[BeatW-1:0]] &&
+      !stage_whole_q[wd_beat_i[BeatW-1:0]] && stage_row_q == wd_index_i[EntryW-1:0];
 
-  // write data by link beat
+  assign wd_pending_o = pending_q[wd_index_i[EntryW-1:0]] || stage_conflict;
+
+  // write data by link beat, the mask at once and the data from the ram a cycle later
   always_comb begin
-    logic [LinkBeats-1:0][ LinkBits-1:0] beats;
     logic [LinkBeats-1:0][LinkBytes-1:0] masks;
-    logic [   EntryW-1:0]                slot;
-    slot = wd_index_i[EntryW-1:0];
-    beats = data_q[slot];
-    masks = bytes_q[slot];
-    wd_data_o = beats[wd_beat_i[BeatW-1:0]];
+    masks = bytes_q[wd_index_i[EntryW-1:0]];
     wd_mask_o = masks[wd_beat_i[BeatW-1:0]];
   end
+
+  always_ff @(posedge clk_i) begin
+    if (wd_take_i) read_beat_q <= wd_beat_i[BeatW-1:0];
+  end
+
+  // A writer never meets a read of its row in the read's cycle (ReadOfWrittenRow), so the
+  // RAM output is the newest data once the write stage has been waited out.
+  assign wd_data_o = beat_data[read_beat_q];
 
   assign phase_o = phase;
 
@@ -552,14 +623,54 @@ module al1_store_path
   `AL1_ASSERT_NEVER(DrainUnderflow, c_drain && drains_q == '0)
   `AL1_ASSERT_NEVER(DrainsOverflow, int_ready_i && int_kind == INT_DRAIN && drains_q == '1)
   `AL1_ASSERT_NEVER(ReadyWithoutValid, int_ready_i && !int_valid_o)
+  `AL1_ASSERT_NEVER(StoreMeetsAmoResult, (store_open || (store_merge && c_store)) && e_amo_valid_i)
+  `AL1_ASSERT_NEVER(ReadOfWrittenRow, wd_take_i && data_write && data_row == wd_index_i[EntryW-1:0])
+  `AL1_ASSERT(
+      TakeOnPushed,
+      wd_take_i |-> 32'(wd_index_i) < WcEntries && state_q[wd_index_i[EntryW-1:0]] == WC_PUSHED && !pending_q[wd_index_i[EntryW-1:0]])
   `AL1_ASSERT(WdIndexInRange, wd_done_i |-> 32'(wd_done_index_i) < WcEntries)
   `AL1_ASSERT(WdDoneOnPushed, wd_done_i |-> state_q[wd_done_index_i[EntryW-1:0]] == WC_PUSHED)
   `AL1_ASSERT(
       SentWriteOnPushed,
       sent_valid_i && sent_entry_i.kind == LINK_WRITE && sent_entry_i.data_src == DATA_WC |-> 32'(sent_entry_i.index) < WcEntries && state_q[sent_entry_i.index[EntryW-1:0]] == WC_PUSHED)
+  `AL1_ASSERT_NEVER(TakeMeetsPartialWrite, wd_take_i && stage_conflict)
   `AL1_ASSERT_KNOWN(PushValidKnown, c_push_valid_o)
   `AL1_ASSERT_KNOWN(IntValidKnown, int_valid_o)
   `AL1_ASSERT_INIT(EntriesInRange, WcEntries >= 2 && WcEntries <= 32)
   `AL1_ASSERT_INIT(LinkBeatsLegal, LinkBeats * LinkBytes == LineBytes && LinkBeats <= MaxLinkBeats)
+
+`ifndef SYNTHESIS
+  // entry data kept as plain flops, against which every beat read is checked
+  line_data_t                shadow_q         [WcEntries];
+  line_data_t                shadow_next;
+  logic       [LinkBits-1:0] expected_q;
+  logic                      expected_valid_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned b = 0; b < LineBytes; b++) begin
+      if (data_write && data_mask[b]) shadow_q[data_row][8*b+:8] <= data_line[8*b+:8];
+    end
+  end
+
+  always_comb begin
+    shadow_next = shadow_q[wd_index_i[EntryW-1:0]];
+    for (int unsigned b = 0; b < LineBytes; b++) begin
+      if (data_write && data_mask[b] && data_row == wd_index_i[EntryW-1:0]) begin
+        shadow_next[8*b+:8] = data_line[8*b+:8];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) expected_valid_q <= 1'b0;
+    else expected_valid_q <= wd_take_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wd_take_i) expected_q <= shadow_next[32'(wd_beat_i[BeatW-1:0])*LinkBits+:LinkBits];
+  end
+
+  `AL1_ASSERT(ReadSeesNewestBytes, expected_valid_q |-> wd_data_o == expected_q)
+`endif
 
 endmodule
