@@ -177,39 +177,49 @@ of its own, so that Yosys optimizes one unit at a time and flattens only what is
 whole netlist is then timed at the slow corner before placement, at 2,222 ps on data pins, so
 paths from unit to unit are timed too. The report gives cells, flops, area and macros per unit,
 the worst paths overall, the worst path ending in each unit, the worst paths between units and
-the combining accumulate path of design review DR-13. The run took 43 minutes at 2.5 GB of memory.
+the combining accumulate path of design review DR-13. The run took 44 minutes.
 
 | Unit | Module | Cells | Flops | Area | Macros | Worst slack of paths ending in it |
 | --- | --- | --- | --- | --- | --- | --- |
-| `u_tag_pipe` | `al1_tag_pipe` | 16,797 | 4,103 | 4,576.3 um2 | 8 | +304.5 ps |
-| `u_epoch_mgr` | `al1_epoch_mgr` | 4,607 | 461 | 589.1 um2 | 0 | +409.8 ps |
-| `u_mshr` | `al1_mshr` | 32,182 | 4,034 | 4,306.3 um2 | 0 | +289.7 ps |
-| `u_data_banks` | `al1_data_banks` | 51,045 | 4,424 | 28,379.4 um2 | 8 | +473.5 ps |
-| `u_ret_path` | `al1_ret_path` | 32,369 | 5,621 | 9,368.8 um2 | 17 | +34.7 ps |
-| `u_store_path` | `al1_store_path` | 100,007 | 12,229 | 12,864.9 um2 | 2 | +14.2 ps |
-| `u_link` | `al1_link` | 43,921 | 9,090 | 6,591.5 um2 | 0 | +116.3 ps |
-| `u_atomic` | `al1_atomic` | 217,341 | 29,722 | 27,773.2 um2 | 0 | +182.7 ps |
-| `u_regs` | `al1_regs` | 2,129 | 404 | 333.8 um2 | 0 | +513.8 ps |
-| top level | `al1_top` | 2,074 | 0 | 186.5 um2 | 0 | +168.4 ps (outputs) |
-| whole design | | 502,472 | 70,088 | 94,969.9 um2 | 35 | +14.2 ps |
+| `u_tag_pipe` | `al1_tag_pipe` | 16,795 | 4,103 | 4,570.3 um2 | 8 | +151.7 ps |
+| `u_epoch_mgr` | `al1_epoch_mgr` | 4,607 | 461 | 589.1 um2 | 0 | +395.9 ps |
+| `u_mshr` | `al1_mshr` | 31,860 | 4,034 | 4,228.1 um2 | 0 | +322.5 ps |
+| `u_data_banks` | `al1_data_banks` | 50,454 | 4,424 | 28,327.4 um2 | 8 | +552.9 ps |
+| `u_ret_path` | `al1_ret_path` | 32,168 | 5,621 | 9,342.4 um2 | 17 | +43.3 ps |
+| `u_store_path` | `al1_store_path` | 43,651 | 6,223 | 10,020.6 um2 | 18 | +115.1 ps |
+| `u_link` | `al1_link` | 48,975 | 9,091 | 6,759.2 um2 | 0 | +205.1 ps |
+| `u_atomic` | `al1_atomic` | 217,231 | 29,722 | 27,809.7 um2 | 0 | +202.3 ps |
+| `u_regs` | `al1_regs` | 2,161 | 404 | 334.7 um2 | 0 | +537.9 ps |
+| top level | `al1_top` | 881 | 0 | 77.6 um2 | 0 | +185.1 ps (outputs) |
+| whole design | | 448,783 | 64,083 | 92,059.1 um2 | 51 | +43.3 ps |
 
 Area is that of the cells and macros. Flops count every sequential cell.
 
-Timing is met before placement with a worst slack of +14.2 ps and no failing endpoint (`make
-synth`). The run was made before the response buffer's beat error got a zero tag while no error
-is reported, a change of a few gates in the L2 link that has not been through `make synth`. The worst paths start at the operation register of stage C, read the wave's acquire
-epoch from the epoch manager, go through the tag compare and the in-place decision of a
-workgroup atomic, and end in the per-wave outstanding-write counters of the write tracking. The
-combining accumulate path of design review DR-13 has +535.1 ps.
+Timing is met before placement with a worst slack of +43.3 ps and no failing endpoint (`make
+synth`). The worst paths start at the operation register of stage C, read the wave's acquire
+epoch from the epoch manager, go through the tag compare into the MSHR file's merge decision, and
+end in the slot references of the return path. The worst path into the store path (+115.1 ps)
+runs from a combining entry's state through the drain request and the tag pipe's arbiter into
+the release queues. The combining accumulate path of design review DR-13 has +723.1 ps.
 
-Four complete runs led there, each on the design of its time:
+Five complete runs led there, each on the design of its time:
 
 | Run | Worst slack | Failing endpoints | Where the failing paths ran | Change that followed |
 | --- | --- | --- | --- | --- |
 | 1 | -675.5 ps | 2,716 | stage C tag compare and in-place decision into the combining availability at A, then the arbiter's grants into every unit | The availability counts the entry that the atomic at C may open as if the atomic did not run in place. |
 | 2 | -34.5 ps | 10 | combining entry states through the count of free entries and the arbiter into two event counters and the tag arrays' address pins | The count of free entries is a register that moves with each opened and each freed entry, and the event counters take their events through a register. |
 | 3 | -24.8 ps | 2 | opcode of the operation at C, buffered in a chain across its fanout, through the per-entry opcode compare into the availability and on into the release queues | Each entry's opcode is compared at T, like its line, and the result kept in a flop. |
-| 4 | +14.2 ps | 0 | none | |
+| 4 | +14.2 ps | 0 | none (tightest: in-place decision at C into the per-wave outstanding-write counters) | The write-combining entry data moved into register-file macros behind a write stage, and the outstanding counters form both next counts ahead of the late join. |
+| 5 | +43.3 ps | 0 | none | |
+
+Between runs 4 and 5 a trial with the write-combining data in the same macros, written straight
+from stage C, failed by 298.7 ps on 1,042 endpoints, because the store's write enable comes from
+the in-place decision at C, after the acquire epoch and the tag compare, and the macros need
+their write pins early in the cycle. Every write now goes through a stage of flops and reaches
+the macros one cycle later (see the microarchitecture reference). The new count logic of the
+write tracking was proved equivalent to the old one with eqy, outside any make target, on
+`al1_store_path` and `al1_wr_track` at 4 waves, 2 write-combining entries, 4 combining entries
+and 16 write tags.
 
 The first change lets a workgroup atomic that runs in place hold back an atomic at A for one
 cycle when a single combining entry is left. The second and third change no decision of the
@@ -226,10 +236,10 @@ The lane ALU computes each 64-bit pair once for both widths, with one adder whos
 halves, the low half's result deciding between equal high halves in 64-bit operations. It runs
 across the line in the atomic unit and across a bank beat in the data banks.
 
-`make synth` was run on the present design and on a copy of it with the earlier ALU, which
+`make synth` was run on the design of run 4 and on a copy of it with the earlier ALU, which
 computed each pair as one 64-bit and two 32-bit operations and then picked one:
 
-| Unit | Earlier ALU | Present ALU |
+| Unit | Earlier ALU | Present ALU (run 4) |
 | --- | --- | --- |
 | `al1_atomic` | 225,204 cells, 28,518.7 um2 | 217,341 cells, 27,773.2 um2 |
 | `al1_data_banks` | 59,480 cells, 29,333.3 um2 | 51,045 cells, 28,379.4 um2 |
@@ -252,10 +262,10 @@ of source lines, outside any make target, so those runs give no figure here.
 
 | Unit | Cells | Flops | What takes the cells |
 | --- | --- | --- | --- |
-| `al1_atomic` | 217,341 | 29,722 | the combining entry data (16 lines in flops) and its byte-masked write, then the two line-wide 16-to-1 reads of that data (the accumulate read at D and the read for the write-data channel and its staging register), then the line-wide ALU, the entry control with its byte and wave masks, and the returning-atomic tag table |
-| `al1_store_path` | 100,007 | 12,229 | the write-combining entry data (8 lines in flops) written by byte from the store at C and the in-place result at E and read by half line, then the write tracking, release queues and per-wave counters |
-| `al1_data_banks` | 51,045 | 4,424 | the in-place ALU across the line (a beat of all four slices), then the line-wide stage registers at D, E and W, the store-byte merge and the fill and result selects, and the hold registers of the eight RAM wrappers |
-| `al1_link` | 43,921 | 9,090 | the response lines (6 lines in flops) with their half-line write and line-wide read, then the outbound queue, the link tags, credits and write-data registers |
+| `al1_atomic` | 217,231 | 29,722 | the combining entry data (16 lines in flops) and its byte-masked write, then the two line-wide 16-to-1 reads of that data (the accumulate read at D and the read for the write-data channel and its staging register), then the line-wide ALU, the entry control with its byte and wave masks, and the returning-atomic tag table |
+| `al1_store_path` | 43,651 | 6,223 | the write tracking with its release queues and per-wave counters, then the write stage of the entry data (a line, its byte mask and row), and the entry control with its byte and wave masks |
+| `al1_data_banks` | 50,454 | 4,424 | the in-place ALU across the line (a beat of all four slices), then the line-wide stage registers at D, E and W, the store-byte merge and the fill and result selects, and the hold registers of the eight RAM wrappers |
+| `al1_link` | 48,975 | 9,091 | the response lines (6 lines in flops) with their half-line write and line-wide read, then the outbound queue, the link tags, credits and write-data registers |
 
 The flop arrays of more than 4,096 bits, and the RAMs that hold the others, are listed below with
 their ports in the large build. A register-file macro reads 64 bits of one row per cycle, so an
@@ -269,7 +279,7 @@ array read a whole line at a time needs 16 macros side by side however few lines
 | write tracking table | `al1_wr_track` | 64 x 107 bits | 1 read, 1 write | 2 `fakeregfile_64x64` | |
 | return entry lane masks and waves | `al1_ret_path` | 96 x 38 bits | 1 read, 1 write | 1 `fakeregfile_128x64` | |
 | combining entry data | `al1_atomic` | 16 lines | 2 line reads, 1 line write | flops | Design review DR-13 keeps them in registers, because the hot-counter case reads two entries and writes one in every cycle, so a RAM needs two copies of 16 macros each. |
-| write-combining entry data | `al1_store_path` | 8 lines | 1 half-line read, byte-masked writes at C and E | flops | In 16 register-file macros the unit would take about 41,600 cells, but the store's write enable, decided from the in-place test at C, reaches the macros' write pins too late (see Known issues). |
+| write-combining entry data | `al1_store_path` | 8 lines | 1 half-line read, 1 byte-masked line write through a write stage | 16 `fakeregfile_64x64` | |
 | response lines | `al1_link` | 6 lines | 1 half-line write, 1 line read | flops | Six lines would use 6 of the 64 rows of 16 macros, about the area of the flops. |
 
 ### Layout
@@ -317,7 +327,7 @@ those of the unit's own synthesis in `make pnr PNR_STOP=cts`.
 | `al1_ret_path` | large build | 32,418, 17 macros | tree 379.2 to 469.3 ps at the slow corner and 264.9 to 360.4 ps at the fast corner, figure 379 ps in the SDC, not yet laid out |
 | `al1_data_banks` | `Banks 2` | 34,373, 8 macros | no figure, not yet laid out (51,045 cells at the large build, 46,808 at 16 KB with four banks) |
 | `al1_link` | `RspLines 4` | 35,283 | tree 292.7 to 342.1 ps at the slow corner and 196.9 to 235.5 ps at the fast corner, figure 292 ps in the SDC, not yet laid out (41,925 cells at the large build, and over 40,000 with `Mshrs 16`, `WriteTags 32` or `LinkBytes 32`) |
-| `al1_store_path` | large build | 99,825 | over 40,000 cells, and no run at reduced sizes has been made |
+| `al1_store_path` | large build | 43,651 (`make synth`) | over 40,000 cells, and no run at reduced sizes has been made |
 | `al1_mshr` | large build | 32,182 (`make synth`) | no figure, not yet laid out |
 | `al1_epoch_mgr` | large build | 4,607 (`make synth`) | no figure, not yet laid out |
 | `al1_regs` | large build | 2,170 | no figure, not yet laid out |
@@ -410,18 +420,9 @@ the guard is needed.
   is over 40,000 cells at every swept size. A routed run of a 20,000-cell unit took 81 minutes with
   the router at up to 9.4 GB, and runs beside testbench builds were stopped by the kernel for
   memory.
-- The timing of `make synth` is met by 14.2 ps, which placement, buffering and wires will take
-  up. The tightest paths read the wave's acquire epoch and the tag compare at C to decide the
-  in-place atomic, and end in the write tracking's per-wave counters.
-- The write-combining entry data of the store path stay in flops (8 lines in the large build).
-  A version with the data in register-file macros behind the RAM wrapper, with a byte write mask
-  and the link taking the data from the RAM output in the cycle after its read, passed lint,
-  `make test`, `make formal` and `make mutants` and brought the unit to 41,629 cells, but `make
-  synth` failed by 298.7 ps on 1,042 endpoints. The store's write enable comes from the in-place
-  decision at C, after the wave's acquire epoch and the tag compare, and the macros need their
-  write pins far earlier in the cycle than a flop needs its data. The write needs a register
-  stage of its own, with the link's read of a row just written forwarded from that stage, which
-  has not been made.
+- The timing of `make synth` is met by 43.3 ps, which placement, buffering and wires will take
+  up. The tightest paths read the wave's acquire epoch and the tag compare at C to decide an MSHR
+  merge, and end in the return path's slot references.
 - A planted fault in a copy of the store path that never marks an entry written through by an
   in-place atomic as waiting for its result passed the five write-combining tests on the large
   build. Whether it can be seen at the ports has not been analysed, and no test is known to catch
