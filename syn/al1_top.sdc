@@ -14,15 +14,15 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 # the unit is routed, from its routed tree, which comes out shorter. One figure serves both
 # corners, and the fast corner's tree is about a third shorter, so the shortest arrival is taken
 # rather than the mean to keep fast-corner output hold from being padded for a later edge than
-# any neighbour sees. The first figures of the return path and the data banks are their
-# unrepaired trees (379 and 410 ps) scaled by 0.79, the ratio of the tag pipe's routed tree to its
-# unrepaired one, because a port latency taken from the unrepaired tree failed output hold at the
-# fast corner on the tag pipe.
+# any neighbour sees. A first figure is the unrepaired tree's shortest arrival scaled by 0.79, the
+# ratio of the tag pipe's routed tree to its unrepaired one, because a port latency taken from the
+# unrepaired tree failed output hold at the fast corner on the tag pipe.
 set insertion_delays {
   al1_tag_pipe 245
   al1_ret_path 300
   {al1_data_banks Banks 2} 324
-  {al1_link RspLines 4} 292
+  {al1_link RspLines 4} 231
+  al1_regs 105
 }
 
 set unit [string trim [concat $::env(DESIGN_NAME) \

@@ -291,8 +291,8 @@ against a virtual clock `clk_io` of the same period whose source latency is the 
 insertion delay, with 444 ps maximum and 44 ps minimum external delays on every port. The figure
 of a unit is the shortest clock arrival at its register and macro clock pins at the slow corner.
 The first figure is read from a tree built without timing repair by `make pnr PNR_UNIT=<unit>
-PNR_STOP=cts`, and once the unit is routed, from its routed tree, which came out about a fifth
-shorter for the tag pipe. One figure serves both corners, and the fast corner's tree is about a
+PNR_STOP=cts` and scaled by 0.79, because the tag pipe's routed tree came out that much shorter
+than its unrepaired one, and once the unit is routed, it is read from its routed tree. One figure serves both corners, and the fast corner's tree is about a
 third shorter, so the shortest arrival is used rather than the mean. Before placement the
 virtual clock is ideal, like the core clock. Hold repair before routing aims 20 ps past zero.
 
@@ -315,8 +315,23 @@ after the edge. The second, at 245 ps, routed to a tree of 239.7 to 297.2 ps and
 the fast corner on one path, from a register to a register-file write address, by 0.4 ps, which
 hold repair before routing had met. The 20 ps hold margin was added after that run and has not
 been run on the tag pipe. The epoch manager and the MSHR file were routed with an earlier SDC
-that took the port delays from the ideal clock, and have no figure in the present one, so
-neither has been laid out with it.
+that took the port delays from the ideal clock.
+
+Two more runs were stopped before sign-off, so they have no row above:
+
+* The return path (large build, 300 ps) reached detailed routing. Hold repair after the clock
+  tree inserted 4,214 buffers on 2,226 endpoints, and after global routing repair found no setup
+  or hold violation at the slow corner, with +360.6 ps of setup slack. Detailed routing left
+  14,055 violations after its first pass and 5,215 at 90% of its second, after 1 hour 40 minutes
+  with the router at up to 15.9 GB, and the run was stopped to free the memory for test runs. Its
+  tree after repair ran from 267.8 to 358.9 ps, so the shortest arrival was 10.7% below the
+  figure.
+* The data banks (`Banks 2`, 324 ps) were stopped in hold repair after the clock tree. Setup
+  repair had left -192.6 ps on 875 endpoints, the in-place result outputs `e_amo_data_o`, which
+  leave the E stage's ALU with 444 ps of the cycle given to the port. Hold repair was working
+  through 2,067 endpoints, the worst -194.3 ps at the store data register `d_store_q`, whose
+  inputs arrive 44 ps after a port latency well before the late end of the unit's tree (301.0 to
+  457.5 ps at the fast corner before repair).
 
 The other units take the sizes below for a layout run. A unit over 40,000 cells at the large
 build's sizes is laid out at the small build's value of the parameter that scales it. Cells are
@@ -324,9 +339,9 @@ those of the unit's own synthesis in `make pnr PNR_STOP=cts`.
 
 | Unit | Parameters | Cells | State |
 | --- | --- | --- | --- |
-| `al1_ret_path` | large build | 32,418, 17 macros | tree 379.2 to 469.3 ps at the slow corner and 264.9 to 360.4 ps at the fast corner, figure 379 ps in the SDC, not yet laid out |
-| `al1_data_banks` | `Banks 2` | 34,373, 8 macros | no figure, not yet laid out (51,045 cells at the large build, 46,808 at 16 KB with four banks) |
-| `al1_link` | `RspLines 4` | 35,283 | tree 292.7 to 342.1 ps at the slow corner and 196.9 to 235.5 ps at the fast corner, figure 292 ps in the SDC, not yet laid out (41,925 cells at the large build, and over 40,000 with `Mshrs 16`, `WriteTags 32` or `LinkBytes 32`) |
+| `al1_ret_path` | large build | 32,418, 17 macros | unrepaired tree 379.2 to 469.3 ps at the slow corner and 264.9 to 360.4 ps at the fast corner, figure 300 ps in the SDC, one run stopped in detailed routing (above) |
+| `al1_data_banks` | `Banks 2` | 34,373, 8 macros | unrepaired tree 410.2 to 614.7 ps at the slow corner and 301.0 to 457.5 ps at the fast corner, figure 324 ps in the SDC, one run stopped after the clock tree (above) (50,454 cells at the large build, 46,808 at 16 KB with four banks) |
+| `al1_link` | `RspLines 4` | 35,283 | tree 292.7 to 342.1 ps at the slow corner and 196.9 to 235.5 ps at the fast corner, figure 231 ps in the SDC, not yet laid out (41,925 cells at the large build, and over 40,000 with `Mshrs 16`, `WriteTags 32` or `LinkBytes 32`) |
 | `al1_store_path` | large build | 43,651 (`make synth`) | over 40,000 cells, and no run at reduced sizes has been made |
 | `al1_mshr` | large build | 32,182 (`make synth`) | no figure, not yet laid out |
 | `al1_epoch_mgr` | large build | 4,607 (`make synth`) | no figure, not yet laid out |
