@@ -619,14 +619,11 @@ against the reference model, and the test adds the checks given below.
        to fresh lines. At least four rounds are run, and more until an atomic response has taken
        a beat beyond the credits. The checks of ``overcredit`` apply.
 
-At seed 1 on the large build, ``amoerr_data``, ``amoerr_cut`` and ``amoerr_overcredit`` passed
-in 5, 6 and 1 s, together with the atomic, link, ``overcredit``, ``cover_atomic_errors`` and
-``cover_link_beat`` tests, 28 of 29. ``amoerr_overcredit`` then ran one round, in which both
-beats beyond the credits went to atomic responses. ``amoerr_mixed`` failed in its seventh burst
-on a check of the test, which counted the error responses before the burst's requests had all
-been accepted. The check now waits for the last request of the burst to be accepted, and the
-over-credit test now runs at least four rounds. Neither change has been run, and the four tests
-have not yet been run on the small build.
+At seed 1 the four tests passed on the small build. On the large build ``amoerr_data``,
+``amoerr_cut`` and ``amoerr_overcredit`` passed, and ``amoerr_mixed`` failed in cycle 4370, where
+the block completed returning atomic tag 41 with the error flag before the L2 model had performed
+or failed it. Whether the block or the reference model is wrong there has not been analysed, and
+the test is listed as failing.
 
 Event counter wrap
 ------------------
