@@ -621,9 +621,15 @@ against the reference model, and the test adds the checks given below.
 
 At seed 1 the four tests passed on the small build. On the large build ``amoerr_data``,
 ``amoerr_cut`` and ``amoerr_overcredit`` passed, and ``amoerr_mixed`` failed in cycle 4370, where
-the block completed returning atomic tag 41 with the error flag before the L2 model had performed
-or failed it. Whether the block or the reference model is wrong there has not been analysed, and
-the test is listed as failing.
+the reference model found the block completing returning atomic tag 41 with the error flag
+before the L2 model had performed or failed it. The block was right. A workgroup signed maximum
+that missed left its two words unchanged, so the model matched the write ahead of it (the line's
+write-combining entry) to the atomic's version, and when the atomic's own message was performed
+later the model recorded no owner for its tag. The response was then cut off by an
+acknowledgement of another tag, as the L2 model meant to do, and the block returned the atomic
+with the error flag in its wave's order and reported it on the wave's next release, as the
+interface specification requires. The test is listed as failing until the model records the owner
+of an atomic message whose words were taken by an earlier write.
 
 Event counter wrap
 ------------------

@@ -461,10 +461,12 @@ the guard is needed.
   counter.
 - The reference model cannot order a remote operation against a pending workgroup atomic, so the
   tests keep remote units off the lines that workgroup atomics use.
-- `amoerr_mixed` fails on the large build at seed 1 (it passes on the small build). In cycle
-  4370 the block completes returning atomic tag 41 with the error flag before the L2 model has
-  performed or failed it. Whether the block or the reference model is wrong has not been
-  analysed, so this may be a data error of the block.
+- `amoerr_mixed` fails on the large build at seed 1 (it passes on the small build), on a fault
+  of the reference model. A workgroup atomic that missed left its words unchanged, the write ahead
+  of it took its version, and the model then recorded no owner for the atomic's link tag, so it
+  rejected the block's error return when the L2 model cut off that response. The block returned
+  the error in order and reported it on the wave's next release, as the interface specification
+  requires. The fix of the model has not been made.
 - The checks of returning-atomic errors in the reference model have not been run against a
   design with a planted fault.
 - `corner_err_pairs` pairs ten error sources but not `LINK_CREDIT`, because the L2 model cannot
