@@ -16,13 +16,17 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 # rather than the mean to keep fast-corner output hold from being padded for a later edge than
 # any neighbour sees. A first figure is the unrepaired tree's shortest arrival scaled by 0.79, the
 # ratio of the tag pipe's routed tree to its unrepaired one, because a port latency taken from the
-# unrepaired tree failed output hold at the fast corner on the tag pipe.
+# unrepaired tree failed output hold at the fast corner on the tag pipe. The register block and
+# the epoch manager take their routed trees, because their first runs routed to trees longer than
+# the scaled figure.
 set insertion_delays {
   al1_tag_pipe 245
   al1_ret_path 300
   {al1_data_banks Banks 2} 324
   {al1_link RspLines 4} 231
-  al1_regs 105
+  al1_regs 123
+  al1_epoch_mgr 140
+  al1_mshr 193
 }
 
 set unit [string trim [concat $::env(DESIGN_NAME) \

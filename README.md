@@ -97,12 +97,12 @@ one target at a time, printing the time each one took. Its last line is the coun
 
 | Target | What it does | Time |
 | --- | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on each build | 14 s |
-| `make test` | unit testbenches, then every top-level test on both builds and on two swept-parameter builds, with assertions and coverage instrumentation on | 662 s |
-| `make elab` | Yosys reads both builds side by side and checks each flattened design for latches, combinational loops and multiply driven nets (undriven nets fail `make lint`) | 19 s |
-| `make formal` | every SymbiYosys proof in `dv/formal` (see the formal proofs reference) | 435 s |
-| `make mutants` | every fault of `dv/mutants.tsv` against its test, and the eqy proofs of the faults no test can catch | 485 s |
-| `make coverage` | merges the coverage data of the last complete `make test` and checks the line, branch and cover point goals of the test plan | 9 s |
+| `make lint` | Verilator `-Wall` and slang on each build | 16 s |
+| `make test` | unit testbenches, then every top-level test on both builds and on two swept-parameter builds, with assertions and coverage instrumentation on | 1,222 s |
+| `make elab` | Yosys reads both builds side by side and checks each flattened design for latches, combinational loops and multiply driven nets (undriven nets fail `make lint`) | 15 s |
+| `make formal` | every SymbiYosys proof in `dv/formal` (see the formal proofs reference) | 527 s |
+| `make mutants` | every fault of `dv/mutants.tsv` against its test, and the eqy proofs of the faults no test can catch | 552 s |
+| `make coverage` | merges the coverage data of the last complete `make test` and checks the line, branch and cover point goals of the test plan | 13 s |
 | `make sweep` | the top-level epoch and random tests on every entry of `SWEEP_ALL` in `dv/tests_epoch.mk` (eight builds over epoch widths 4, 6, 12 and 16, 2 and 16 ways, 4 and 64 MSHRs, 2 and 64 wave slots), without coverage instrumentation, closed by a table of builds, tests, results and times. `SWEEP_ONLY="<entry> ..."` runs part of the list and `SWEEP_PARALLEL=` sets how many builds run side by side (outside CI) | 2,411 s for the six builds outside `make test`, one at a time |
 | `make model` | the Murphi models of the protocol and of the main pipeline under rumur (outside CI) | about 8 min |
 | `make synth` | ASAP7 synthesis of the large build with every unit of `al1_top` kept as a module, then slow-corner timing of the whole netlist before placement, reported by unit (outside CI) | 43 to 50 min |
@@ -110,7 +110,8 @@ one target at a time, printing the time each one took. Its last line is the coun
 | `make gates-reset`, `make gates` | the synthesized netlist of a `make pnr` run from unknown state in Icarus, and one top-level test with that netlist in place of the unit (outside CI) | |
 
 The times of the six targets of CI were measured in one run of `.ci/run` on an 8-core machine,
-1,624 s for the six together.
+2,345 s for the six together, while small layout runs shared the machine. `make test` ran 179
+tests, of which 178 passed and one, listed in `dv/known_failing.txt`, failed (see Known issues).
 
 `make test` takes `SEED=` (default 1), `TEST_TIMEOUT=` in seconds per test, `JOBS=` for the
 cores that the testbench builds and the tests share, and `BUILDS=`, `TESTS_LARGE=` and
@@ -146,7 +147,9 @@ Each figure was printed by `make test` (seed 1) on both builds. The test that me
 in the table.
 The RAM macro models of the testbench fill undefined read data from a generator per instance,
 seeded from the run's seed and the instance's name, so a RAM added to the design leaves the
-random traffic of the tests as it was.
+random traffic of the tests as it was. The hot-counter figures moved once, when the generators
+replaced the shared stream (from 181.7, 182.6, 180.4 and 174.8), with the same number of L2
+messages in each test.
 
 | Case | Build | Target | Measured by | Value |
 | --- | --- | --- | --- | --- |
@@ -158,10 +161,10 @@ random traffic of the tests as it was.
 | Acquire latency, every scope | small | at most 4 cycles | `make test` (`acquire_latency`, `dr11_acquire_miss`, `dr12_release_burst`, `epoch_window`) | 3 |
 | Acquire latency, 64 KB 2-way at 4-bit epochs | large | at most 4 cycles | `make test` (`wide_e4/dr11_acquire_miss`, `wide_e4/epoch_window`) | 3 |
 | Sweeper tag slots, 12-bit epochs, an acquire every 100 cycles | large | under 1% | `make test` (`sweep_slots`) | 0.060% |
-| Hot counter, 32 waves of device adds to one line | large | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter`) | 181.7 |
-| Hot counter, 8 waves of device adds to one line | small | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter`) | 180.4 |
-| Hot counter with remote units reducing the same words | large | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter_remote`) | 182.6 |
-| Hot counter with remote units reducing the same words | small | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter_remote`) | 174.8 |
+| Hot counter, 32 waves of device adds to one line | large | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter`) | 181.6 |
+| Hot counter, 8 waves of device adds to one line | small | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter`) | 176.1 |
+| Hot counter with remote units reducing the same words | large | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter_remote`) | 177.6 |
+| Hot counter with remote units reducing the same words | small | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter_remote`) | 172.8 |
 | Hot counter, every wave adding to all 32 words of one line, 16 rounds | large | at least 8 lane operations per L2 message | `make test` (`release_hot_wave_wide`) | 2,048 |
 | Hot counter, every wave adding to all 32 words of one line, 16 rounds | small | at least 8 lane operations per L2 message | `make test` (`release_hot_wave_wide`) | 2,048 |
 
@@ -305,6 +308,8 @@ unrouted, router DRC violation or negative slack.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `al1_tag_pipe` | large build | 245 ps | 21,777, 8 macros | 5,007.0 um2 | all | 0 | +61.9 / +45.1 ps | +768.3 / -0.4 ps (1 endpoint) | `make pnr PNR_UNIT=al1_tag_pipe` |
 | `al1_tag_pipe` | large build | 310 ps | 23,516, 8 macros | 5,134.7 um2 | all | 0 | +87.3 / +38.2 ps | +771.1 / -36.5 ps (1,604 endpoints) | `make pnr PNR_UNIT=al1_tag_pipe` |
+| `al1_epoch_mgr` | large build | 118 ps | 4,884 | 600.0 um2 | all | 0 | +614.2 / +33.9 ps | +1,015.4 / +46.3 ps | `make pnr PNR_UNIT=al1_epoch_mgr` |
+| `al1_regs` | large build | 105 ps | 2,777 | 377.7 um2 | all | 0 | +523.0 / +33.8 ps | +969.9 / +37.7 ps | `make pnr PNR_UNIT=al1_regs` |
 | `al1_epoch_mgr` | large build | ideal clock | 4,921 | 601.7 um2 | all | 0 | +615.8 / +5.4 ps | +1,011.6 / +17.4 ps | `make pnr PNR_UNIT=al1_epoch_mgr` |
 | `al1_mshr` | small build (`Mshrs 16 Waves 8 EpochW 6`) | ideal clock | 7,785 | 1,034.9 um2 | all | 0 | +464.5 / +13.1 ps | +936.9 / +18.1 ps | `make pnr PNR_UNIT=al1_mshr PNR_PARAMS="Mshrs 16 Waves 8 EpochW 6"` |
 
@@ -316,6 +321,12 @@ the fast corner on one path, from a register to a register-file write address, b
 hold repair before routing had met. The 20 ps hold margin was added after that run and has not
 been run on the tag pipe. The epoch manager and the MSHR file were routed with an earlier SDC
 that took the port delays from the ideal clock.
+
+The first runs of the epoch manager (118 ps) and the register block (105 ps) routed with every
+slack positive, but their routed trees, 140.8 to 165.2 ps and 123.4 to 143.2 ps, came out longer
+than the scaled figures by more than 10%, so both runs fail. The ratio of 0.79 does not hold for
+units this small, whose trees barely change in repair. Second runs at their routed figures, 140
+and 123 ps, are in the SDC.
 
 Two more runs were stopped before sign-off, so they have no row above:
 
@@ -343,9 +354,9 @@ those of the unit's own synthesis in `make pnr PNR_STOP=cts`.
 | `al1_data_banks` | `Banks 2` | 34,373, 8 macros | unrepaired tree 410.2 to 614.7 ps at the slow corner and 301.0 to 457.5 ps at the fast corner, figure 324 ps in the SDC, one run stopped after the clock tree (above) (50,454 cells at the large build, 46,808 at 16 KB with four banks) |
 | `al1_link` | `RspLines 4` | 35,283 | tree 292.7 to 342.1 ps at the slow corner and 196.9 to 235.5 ps at the fast corner, figure 231 ps in the SDC, not yet laid out (41,925 cells at the large build, and over 40,000 with `Mshrs 16`, `WriteTags 32` or `LinkBytes 32`) |
 | `al1_store_path` | large build | 43,651 (`make synth`) | over 40,000 cells, and no run at reduced sizes has been made |
-| `al1_mshr` | large build | 32,182 (`make synth`) | no figure, not yet laid out |
-| `al1_epoch_mgr` | large build | 4,607 (`make synth`) | no figure, not yet laid out |
-| `al1_regs` | large build | 2,170 | no figure, not yet laid out |
+| `al1_mshr` | large build | 31,860 (`make synth`) | unrepaired tree 244.0 to 296.1 ps at the slow corner and 165.6 to 209.9 ps at the fast corner, figure 193 ps in the SDC, not yet laid out |
+| `al1_epoch_mgr` | large build | 4,607 (`make synth`) | one run at 118 ps (above), figure 140 ps from its routed tree |
+| `al1_regs` | large build | 2,170 | one run at 105 ps (above), figure 123 ps from its routed tree |
 | `al1_atomic` | none | 88,188 at `Waves 2 CmbEntries 4 WriteTags 32 LinkBytes 32` | not laid out, because the line-wide ALU (24,300 cells alone) and the line-wide stage, staging and accumulate registers scale with no swept parameter |
 
 `make gates-reset` left reset with every checked output known, besides the payload outputs that
@@ -399,29 +410,28 @@ every test passed. The other two entries (`wide_e4` and `small_e16`) are built a
 ### Coverage
 
 `make coverage` counts only the tests that passed and fails when `make test` did not complete.
-It was run in the `.ci/run` whose times are given above, on the full `make test` at seed 1, in
-which every test passed.
+It was run in the `.ci/run` whose times are given above, on the full `make test` at seed 1, and
+leaves out the one test that failed there.
 
 | Measure | Hit | Total | Goal |
 | --- | --- | --- | --- |
-| Lines of `rtl/` | 1,818 | 1,825 (99.6%) | 90% |
-| Branches of `rtl/` | 655 | 662 (98.9%) | 90% |
+| Lines of `rtl/` | 1,857 | 1,864 (99.6%) | 90% |
+| Branches of `rtl/` | 672 | 678 (99.1%) | 90% |
 | Cover points of the test plan | 87 | 87 | every one |
 
 `dv/coverage_waivers.txt` is empty. The cover point `cov_dr4_wc_data_pending` of design review
-DR-4 (a write-combining entry at the head of the write-data queue while an in-place atomic result
-for it is still on its way) is hit only on the small build, 25 times in the merged data of that
-run (16 in `cover_dr4_pending`, the test written for it, 8 in `wc_inplace` and 1 in
-`atomic_return`). A
-device or system no-return atomic is not held at stage A behind an in-place atomic on its line,
-because it neither reads the line nor takes a bank slot. It reaches C one cycle after the
-in-place atomic and pushes the entry, which heads the write-data queue in the last of the three
-cycles in which the result is pending. The large build writes the line in one cycle, so the
-pending bit is already clear when an entry pushed behind the atomic can first head the queue. On
-the small build the guard delays the send by one cycle without changing the data, and a copy of
-the RTL without the guard for write-combining entries passed `cover_dr4_pending`,
-`atomic_dr4_release` and `cover_atomic_paths` on the small build at seed 1, so no test shows that
-the guard is needed.
+DR-4 (a write-combining entry at the head of the write-data queue while its data are not ready)
+was hit 51 times in the merged data of that run, 25 times on each build (16 in
+`cover_dr4_pending`, 8 in `wc_inplace` and 1 in `wc_stage_race`) and once in
+`atomic_ret_error` on the small build. The store path reports an entry as not ready while an
+in-place atomic result for it is still on its way, or while the write stage writes part of the
+beat that the channel would read. A device or system no-return atomic is not held at stage A
+behind an in-place atomic on its line, because it neither reads the line nor takes a bank slot,
+so it pushes the entry one cycle after the in-place atomic, and the entry can head the queue
+while the result is pending or still in the write stage. Before the write stage was added, a
+copy of the RTL without the data-pending guard passed `cover_dr4_pending`, `atomic_dr4_release`
+and `cover_atomic_paths` on the small build at seed 1, so no test showed that the guard on the
+result itself was needed.
 
 ## Known issues
 
@@ -429,12 +439,15 @@ the guard is needed.
   present SDC (see Layout). The tag pipe was routed twice with no unrouted net, no router DRC
   violation and setup met at both corners, and failed fast-corner hold by 36.5 ps on 1,604 outputs
   at a port latency of 310 ps and by 0.4 ps on one internal path at 245 ps. After these two attempts
-  it is left with the second run's figures. The return path and the L2 link (at `RspLines 4`) have
-  their first insertion delays but no layout run. The data banks, the store path, the MSHR file, the
-  epoch manager and the register block have no layout run with the present SDC, and the atomic unit
-  is over 40,000 cells at every swept size. A routed run of a 20,000-cell unit took 81 minutes with
-  the router at up to 9.4 GB, and runs beside testbench builds were stopped by the kernel for
-  memory.
+  it is left with the second run's figures. The epoch manager and the register block routed with
+  every slack positive but with trees more than 10% longer than their port latency, and their
+  second runs have not completed. The return path's run was stopped in detailed routing and the
+  data banks' run after the clock tree, where the in-place result outputs failed setup by 192.6 ps
+  and hold repair of the store data inputs had not finished. The L2 link (at `RspLines 4`) and the
+  MSHR file have figures but no layout run, the store path is over 40,000 cells at the large build
+  and has not been synthesized at reduced sizes, and the atomic unit is over 40,000 cells at every
+  swept size. A routed run of the return path, 32,000 cells with 17 macros, had not finished
+  detailed routing after 1 hour 40 minutes with the router at 15.9 GB.
 - The timing of `make synth` is met by 43.3 ps, which placement, buffering and wires will take
   up. The tightest paths read the wave's acquire epoch and the tag compare at C to decide an MSHR
   merge, and end in the return path's slot references.
@@ -484,7 +497,8 @@ the guard is needed.
   A line whose age has wrapped a whole counter range reads as young again, so only the formal
   proof `epoch_window_line` (4 sets, bounded at depth 32) tracks a line's true age.
 - Mutants M017 and M028 are waived by reasoning from the code, not by proof.
-- CI is within the half hour aimed at on a quiet machine and takes longer on a shared one. An
+- The `.ci/run` of the present tree took 2,345 s, over the half hour aimed at, on a machine shared
+  with layout runs. The run before it, on a quiet machine with 12 fewer tests, took 1,624 s. An
   earlier run on a machine shared with layout and other builds took 3,507 s in `make mutants`
   alone, where the eqy proof of M005 hit its 900 s limit and failed the target. `make test` and
   `make elab` are not run side by side in `.ci/run`, because two testbench builds take up to about
