@@ -308,12 +308,16 @@ unrouted, router DRC violation or negative slack.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `al1_tag_pipe` | large build | 245 ps | 21,777, 8 macros | 5,007.0 um2 | all | 0 | +61.9 / +45.1 ps | +768.3 / -0.4 ps (1 endpoint) | `make pnr PNR_UNIT=al1_tag_pipe` |
 | `al1_tag_pipe` | large build | 310 ps | 23,516, 8 macros | 5,134.7 um2 | all | 0 | +87.3 / +38.2 ps | +771.1 / -36.5 ps (1,604 endpoints) | `make pnr PNR_UNIT=al1_tag_pipe` |
+| `al1_regs` | large build | 123 ps | 2,773 | 376.3 um2 | all | 0 | +554.9 / +30.1 ps | +983.0 / +37.8 ps | `make pnr PNR_UNIT=al1_regs` |
 | `al1_epoch_mgr` | large build | 118 ps | 4,884 | 600.0 um2 | all | 0 | +614.2 / +33.9 ps | +1,015.4 / +46.3 ps | `make pnr PNR_UNIT=al1_epoch_mgr` |
 | `al1_regs` | large build | 105 ps | 2,777 | 377.7 um2 | all | 0 | +523.0 / +33.8 ps | +969.9 / +37.7 ps | `make pnr PNR_UNIT=al1_regs` |
 | `al1_epoch_mgr` | large build | ideal clock | 4,921 | 601.7 um2 | all | 0 | +615.8 / +5.4 ps | +1,011.6 / +17.4 ps | `make pnr PNR_UNIT=al1_epoch_mgr` |
 | `al1_mshr` | small build (`Mshrs 16 Waves 8 EpochW 6`) | ideal clock | 7,785 | 1,034.9 um2 | all | 0 | +464.5 / +13.1 ps | +936.9 / +18.1 ps | `make pnr PNR_UNIT=al1_mshr PNR_PARAMS="Mshrs 16 Waves 8 EpochW 6"` |
 
-Cells and area leave out fill and tap cells. Neither tag pipe run meets sign-off. The first, at
+Cells and area leave out fill and tap cells. The register block's run at 123 ps meets sign-off:
+every net is routed, the router reports no DRC violation, no slack is negative at either corner,
+and its routed tree (123.7 to 141.1 ps) is within 10% of the figure. Neither tag pipe run meets
+sign-off. The first, at
 the 310 ps of the tree built without repair, routed to a tree of 245.1 to 302.1 ps, and the
 outputs failed hold at the fast corner, where the unit's own registers are clocked about 155 ps
 after the edge. The second, at 245 ps, routed to a tree of 239.7 to 297.2 ps and failed hold at
@@ -325,8 +329,8 @@ that took the port delays from the ideal clock.
 The first runs of the epoch manager (118 ps) and the register block (105 ps) routed with every
 slack positive, but their routed trees, 140.8 to 165.2 ps and 123.4 to 143.2 ps, came out longer
 than the scaled figures by more than 10%, so both runs fail. The ratio of 0.79 does not hold for
-units this small, whose trees barely change in repair. Second runs at their routed figures, 140
-and 123 ps, are in the SDC.
+units this small, whose trees barely change in repair. Their routed figures, 140 and 123 ps, are
+in the SDC, and the register block's second run at 123 ps is the first row of the table.
 
 Two more runs were stopped before sign-off, so they have no row above:
 
@@ -356,17 +360,17 @@ those of the unit's own synthesis in `make pnr PNR_STOP=cts`.
 | `al1_store_path` | large build | 43,651 (`make synth`) | over 40,000 cells, and no run at reduced sizes has been made |
 | `al1_mshr` | large build | 31,860 (`make synth`) | unrepaired tree 244.0 to 296.1 ps at the slow corner and 165.6 to 209.9 ps at the fast corner, figure 193 ps in the SDC, not yet laid out |
 | `al1_epoch_mgr` | large build | 4,607 (`make synth`) | one run at 118 ps (above), figure 140 ps from its routed tree |
-| `al1_regs` | large build | 2,170 | one run at 105 ps (above), figure 123 ps from its routed tree |
 | `al1_atomic` | none | 88,188 at `Waves 2 CmbEntries 4 WriteTags 32 LinkBytes 32` | not laid out, because the line-wide ALU (24,300 cells alone) and the line-wide stage, staging and accumulate registers scale with no swept parameter |
 
 `make gates-reset` left reset with every checked output known, besides the payload outputs that
-the Makefile lists, on the synthesized netlists of the tag pipe (21 outputs, 245 ps run), the
-return path (4), the register block (5), the data banks at `Banks 2` (5, with the tag pipe's data
-operation taken as known, since that unit leaves reset with it known), the atomic unit at the
-small build's and the smallest sizes (9 each) and the L2 link at `RspLines 4` (14). On the netlist of the tag pipe's 245 ps run, `make
-gates PNR_UNIT=al1_tag_pipe` passed the top-level test `smoke` of the large build with the
-netlist in place of the unit. For the earlier runs, `make gates-reset` left reset with every checked output
-known (9 of the epoch manager, 7 of the MSHR file), and `make gates PNR_UNIT=al1_epoch_mgr` passed
+the Makefile lists, on the synthesized netlists of the register block (5 outputs, 123 ps run),
+the tag pipe (21 outputs, 245 ps run), the return path (4), the data banks at `Banks 2` (5, with
+the tag pipe's data operation taken as known, since that unit leaves reset with it known), the
+atomic unit at the small build's and the smallest sizes (9 each) and the L2 link at `RspLines 4`
+(14). On the netlist of the tag pipe's 245 ps run, `make gates PNR_UNIT=al1_tag_pipe` passed the
+top-level test `smoke` of the large build with the netlist in place of the unit. For the earlier
+runs, `make gates-reset` left reset with every checked output known (9 of the epoch manager, 7
+of the MSHR file), and `make gates PNR_UNIT=al1_epoch_mgr` passed
 `smoke`. `make gates` takes only a unit laid out at the large build's sizes.
 
 ### Mutants
@@ -439,9 +443,9 @@ result itself was needed.
   present SDC (see Layout). The tag pipe was routed twice with no unrouted net, no router DRC
   violation and setup met at both corners, and failed fast-corner hold by 36.5 ps on 1,604 outputs
   at a port latency of 310 ps and by 0.4 ps on one internal path at 245 ps. After these two attempts
-  it is left with the second run's figures. The epoch manager and the register block routed with
-  every slack positive but with trees more than 10% longer than their port latency, and their
-  second runs have not completed. The return path's run was stopped in detailed routing and the
+  it is left with the second run's figures. The register block meets sign-off at 123 ps. The
+  epoch manager routed with every slack positive but with a tree more than 10% longer than its
+  port latency, and its second run has not completed. The return path's run was stopped in detailed routing and the
   data banks' run after the clock tree, where the in-place result outputs failed setup by 192.6 ps
   and hold repair of the store data inputs had not finished. The L2 link (at `RspLines 4`) and the
   MSHR file have figures but no layout run, the store path is over 40,000 cells at the large build
