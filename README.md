@@ -367,8 +367,9 @@ the Makefile lists, on the synthesized netlists of the register block (5 outputs
 the tag pipe (21 outputs, 245 ps run), the return path (4), the data banks at `Banks 2` (5, with
 the tag pipe's data operation taken as known, since that unit leaves reset with it known), the
 atomic unit at the small build's and the smallest sizes (9 each) and the L2 link at `RspLines 4`
-(14). On the netlist of the tag pipe's 245 ps run, `make gates PNR_UNIT=al1_tag_pipe` passed the
-top-level test `smoke` of the large build with the netlist in place of the unit. For the earlier
+(14). On the netlists of the register block's 123 ps run and the tag pipe's 245 ps run, `make
+gates PNR_UNIT=al1_regs` and `make gates PNR_UNIT=al1_tag_pipe` passed the top-level test
+`smoke` of the large build with the netlist in place of the unit. For the earlier
 runs, `make gates-reset` left reset with every checked output known (9 of the epoch manager, 7
 of the MSHR file), and `make gates PNR_UNIT=al1_epoch_mgr` passed
 `smoke`. `make gates` takes only a unit laid out at the large build's sizes.
