@@ -1,0 +1,655 @@
+Sign-off results
+================
+
+Release 1.0 is not signed off. The large build meets 2,222 ps in ``make synth`` before placement,
+and ``make pnr`` has taken one unit, the register block, to sign-off. The use-case figures that
+``make test`` measures are listed in the README with the test that measures each. Every figure
+below was printed by the make target named with it, at seed 1 where a seed applies. A run that a
+later run of the same target and parameters replaced has no row.
+
+Continuous integration
+----------------------
+
+``.ci/run`` runs ``make lint test coverage elab formal mutants`` one target at a time and prints
+the time of each. The times below come from one run on an 8-core machine that small layout runs
+shared, 2,345 s for the six targets together.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Target
+     - Time
+     - Result in that run
+   * - ``make lint``
+     - 16 s
+     - exit status not recorded here
+   * - ``make test``
+     - 1,222 s
+     - 179 tests, 178 passed, and ``amoerr_mixed`` on the large build failed (listed in
+       ``dv/known_failing.txt``)
+   * - ``make coverage``
+     - 13 s
+     - goals met (see Coverage)
+   * - ``make elab``
+     - 15 s
+     - exit status not recorded here
+   * - ``make formal``
+     - 527 s
+     - eight proofs (see Formal proofs)
+   * - ``make mutants``
+     - 552 s
+     - see Mutants
+
+The targets outside CI took the following times.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Target
+     - Time
+   * - ``make sweep``
+     - 2,411 s for the six builds that ``make test`` leaves out, one at a time
+   * - ``make model``
+     - 7 min 55 s with generation and compilation
+   * - ``make synth``
+     - 43 to 50 min, and 44 min in the run below
+
+Synthesis
+---------
+
+``make synth`` synthesizes the large build with each of the nine units of ``al1_top`` kept as a
+module of its own, and times the whole netlist at the slow corner before placement, on data pins,
+at 2,222 ps. Paths between units are therefore timed as well. No endpoint fails. Area is that of
+the cells and macros, and flops count every sequential cell.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 11 9 15 8 23
+
+   * - Unit
+     - Module
+     - Cells
+     - Flops
+     - Area
+     - Macros
+     - Worst slack of paths ending in it
+   * - ``u_tag_pipe``
+     - ``al1_tag_pipe``
+     - 16,795
+     - 4,103
+     - 4,570.3 um2
+     - 8
+     - +151.7 ps
+   * - ``u_epoch_mgr``
+     - ``al1_epoch_mgr``
+     - 4,607
+     - 461
+     - 589.1 um2
+     - 0
+     - +395.9 ps
+   * - ``u_mshr``
+     - ``al1_mshr``
+     - 31,860
+     - 4,034
+     - 4,228.1 um2
+     - 0
+     - +322.5 ps
+   * - ``u_data_banks``
+     - ``al1_data_banks``
+     - 50,454
+     - 4,424
+     - 28,327.4 um2
+     - 8
+     - +552.9 ps
+   * - ``u_ret_path``
+     - ``al1_ret_path``
+     - 32,168
+     - 5,621
+     - 9,342.4 um2
+     - 17
+     - +43.3 ps
+   * - ``u_store_path``
+     - ``al1_store_path``
+     - 43,651
+     - 6,223
+     - 10,020.6 um2
+     - 18
+     - +115.1 ps
+   * - ``u_link``
+     - ``al1_link``
+     - 48,975
+     - 9,091
+     - 6,759.2 um2
+     - 0
+     - +205.1 ps
+   * - ``u_atomic``
+     - ``al1_atomic``
+     - 217,231
+     - 29,722
+     - 27,809.7 um2
+     - 0
+     - +202.3 ps
+   * - ``u_regs``
+     - ``al1_regs``
+     - 2,161
+     - 404
+     - 334.7 um2
+     - 0
+     - +537.9 ps
+   * - top level
+     - ``al1_top``
+     - 881
+     - 0
+     - 77.6 um2
+     - 0
+     - +185.1 ps (outputs)
+   * - whole design
+     -
+     - 448,783
+     - 64,083
+     - 92,059.1 um2
+     - 51
+     - +43.3 ps
+
+.. list-table::
+   :header-rows: 1
+   :widths: 80 20
+
+   * - Path
+     - Slack
+   * - Worst path: from the operation register of stage C, through the wave's acquire epoch from
+       the epoch manager, the tag compare and the MSHR file's merge decision, into the slot
+       references of the return path
+     - +43.3 ps
+   * - Worst path into the store path: from a combining entry's state, through the drain request
+       and the tag pipe's arbiter, into the release queues
+     - +115.1 ps
+   * - Combining accumulate path of design review DR-13
+     - +723.1 ps
+
+Two arrays of more than 4,096 bits are kept in flops. The combining entry data (16 lines) are
+read twice and written once in every cycle of the hot-counter case, so a RAM would need two copies
+of 16 macros (design review DR-13). The six response lines would use 6 of the 64 rows of 16
+macros, about the area of the flops. The write-combining entry data are written into their macros
+from a stage of flops, because a trial that wrote them straight from stage C failed by 298.7 ps on
+1,042 endpoints.
+
+Layout
+------
+
+``make pnr PNR_UNIT=<module>`` takes one unit through the stock OpenROAD flow from one
+configuration (``syn/config.mk``) and one SDC (``syn/al1_top.sdc``), with ``clk_i`` at 2,222 ps.
+A unit over 40,000 cells at the large build's sizes is laid out at the small build's value of the
+parameter that scales it, given in ``PNR_PARAMS``.
+
+The registers on the far side of a unit's ports hang on the same clock tree as its own, so the
+ports are timed against a virtual clock ``clk_io`` of the same period, with 444 ps maximum and
+44 ps minimum external delay on every port. The source latency of ``clk_io`` is the unit's port
+clock latency, the shortest clock arrival at its register and macro clock pins at the slow
+corner. One figure serves both corners, and the fast corner's tree is about a third shorter, so
+the shortest arrival is used rather than the mean. The first figure of a unit is read from a tree
+built without timing repair (``make pnr PNR_STOP=cts``) and scaled by 0.79, and a routed unit
+takes the figure of its routed tree. Before placement the virtual clock is ideal, like the core
+clock. Hold repair before routing aims at 20 ps of slack.
+
+A layout run fails when
+
+* the unit has no figure in the SDC,
+* the shortest slow-corner arrival of its routed tree is more than 10% away from the figure,
+* the CTS or global route log shows that timing repair stopped at its buffer limit or left hold
+  checks unrepaired,
+* a net is left unrouted, the router reports a DRC violation, or a slack is negative at either
+  corner.
+
+Units
+~~~~~
+
+Cells are those of the unit's own synthesis in ``make pnr PNR_STOP=cts``, or of ``make synth``
+where marked. Trees are unrepaired, from ``make pnr PNR_STOP=cts``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 16 18 10 30
+
+   * - Unit
+     - Parameters
+     - Cells
+     - Tree, slow and fast corner
+     - Port clock latency
+     - State
+   * - ``al1_regs``
+     - large build
+     - 2,161 (``make synth``)
+     -
+     - 123 ps, routed tree
+     - signed off (see Routed runs)
+   * - ``al1_tag_pipe``
+     - large build
+     - 16,795 (``make synth``)
+     -
+     - 245 ps
+     - routed, fails fast-corner hold (see Routed runs)
+   * - ``al1_epoch_mgr``
+     - large build
+     - 4,607 (``make synth``)
+     -
+     - 140 ps, routed tree
+     - routed at 118 ps, fails the tree check, and no run at 140 ps has completed
+   * - ``al1_mshr``
+     - large build
+     - 31,860 (``make synth``)
+     - 244.0 to 296.1 ps, 165.6 to 209.9 ps
+     - 193 ps
+     - not laid out with the present SDC
+   * - ``al1_ret_path``
+     - large build
+     - 32,418, 17 macros
+     - 379.2 to 469.3 ps, 264.9 to 360.4 ps
+     - 300 ps
+     - stopped in detailed routing (see Stopped runs)
+   * - ``al1_data_banks``
+     - ``Banks 2``
+     - 34,373, 8 macros (50,454 at the large build, 46,808 at 16 KB with four banks)
+     - 410.2 to 614.7 ps, 301.0 to 457.5 ps
+     - 324 ps
+     - stopped after the clock tree (see Stopped runs)
+   * - ``al1_link``
+     - ``RspLines 4``
+     - 35,283 (41,925 at the large build, over 40,000 with ``Mshrs 16``, ``WriteTags 32`` or
+       ``LinkBytes 32``)
+     - 292.7 to 342.1 ps, 196.9 to 235.5 ps
+     - 231 ps
+     - not laid out
+   * - ``al1_store_path``
+     - large build
+     - 43,651 (``make synth``)
+     -
+     - none
+     - not laid out, over 40,000 cells, and not synthesized at reduced sizes
+   * - ``al1_atomic``
+     - ``Waves 2 CmbEntries 4 WriteTags 32 LinkBytes 32``
+     - 88,188
+     -
+     - none
+     - not laid out, because the line-wide ALU (24,300 cells alone) and the line-wide stage,
+       staging and accumulate registers scale with no swept parameter
+
+Routed runs
+~~~~~~~~~~~
+
+Each row is one run of ``make pnr PNR_UNIT=<unit>`` with the parameters given. Cells and area
+leave out fill and tap cells. Every run routed every net with no router DRC violation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 11 11 8 9 9 13 13 12 14
+
+   * - Unit
+     - Parameters
+     - Port clock latency
+     - Cells
+     - Cell area
+     - WC setup / hold
+     - BC setup / hold
+     - Routed tree
+     - Result
+   * - ``al1_regs``
+     - large build
+     - 123 ps
+     - 2,773
+     - 376.3 um2
+     - +554.9 / +30.1 ps
+     - +983.0 / +37.8 ps
+     - 123.7 to 141.1 ps
+     - meets sign-off
+   * - ``al1_tag_pipe``
+     - large build
+     - 245 ps
+     - 21,777, 8 macros
+     - 5,007.0 um2
+     - +61.9 / +45.1 ps
+     - +768.3 / -0.4 ps (1 endpoint)
+     - 239.7 to 297.2 ps
+     - fails fast-corner hold on one path, from a register to a register-file write address,
+       which hold repair before routing had met
+   * - ``al1_epoch_mgr``
+     - large build
+     - 118 ps
+     - 4,884
+     - 600.0 um2
+     - +614.2 / +33.9 ps
+     - +1,015.4 / +46.3 ps
+     - 140.8 to 165.2 ps
+     - fails, tree more than 10% longer than the figure
+   * - ``al1_mshr``
+     - ``Mshrs 16 Waves 8 EpochW 6`` (small build)
+     - ideal clock
+     - 7,785
+     - 1,034.9 um2
+     - +464.5 / +13.1 ps
+     - +936.9 / +18.1 ps
+     -
+     - earlier SDC, which took the port delays from the ideal clock
+
+The scaled figure of 0.79 does not hold for the smallest units, whose trees barely change in
+repair, so the epoch manager and the register block take the figures of their routed trees. The
+tag pipe's figure is 245 ps because its run at 310 ps, the figure of its unrepaired tree, routed
+to a tree of 245.1 to 302.1 ps and failed fast-corner hold by 36.5 ps on 1,604 outputs. The 20 ps
+hold margin was added after the tag pipe's 245 ps run and has not been run on the tag pipe.
+
+Stopped runs
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 13 10 8 69
+
+   * - Unit
+     - Parameters
+     - Port clock latency
+     - State when stopped
+   * - ``al1_ret_path``
+     - large build
+     - 300 ps
+     - Stopped in detailed routing to free memory, after 1 hour 40 minutes with the router at up
+       to 15.9 GB. Hold repair after the clock tree inserted 4,214 buffers on 2,226 endpoints.
+       After global routing, repair found no setup or hold violation at the slow corner, with
+       +360.6 ps of setup slack. Detailed routing left 14,055 violations after its first pass and
+       5,215 at 90% of its second. The repaired tree ran from 267.8 to 358.9 ps, so the shortest
+       arrival was 10.7% below the figure.
+   * - ``al1_data_banks``
+     - ``Banks 2``
+     - 324 ps
+     - Stopped in hold repair after the clock tree. Setup repair had left -192.6 ps on 875
+       endpoints, the in-place result outputs ``e_amo_data_o``, which leave the E stage's ALU
+       with 444 ps of the cycle given to the port. Hold repair was working through 2,067
+       endpoints, the worst -194.3 ps at the store data register ``d_store_q``, whose inputs
+       arrive 44 ps after a port latency well before the late end of the unit's tree.
+
+Gate-level checks
+-----------------
+
+``make gates-reset PNR_UNIT=<unit>`` runs the synthesized netlist of a layout run from unknown
+state in Icarus and passes when every checked output is known after reset. The payload outputs
+that the Makefile lists for the unit are not checked, and the inputs it names as known come from
+reset registers. ``make gates PNR_UNIT=<unit>`` also runs the top-level test ``smoke`` of the
+large build with the netlist in place of the unit, and it takes only a unit laid out at the large
+build's sizes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 26 24
+
+   * - Unit
+     - Netlist
+     - ``make gates-reset``, outputs checked
+     - ``make gates`` (``smoke``)
+   * - ``al1_regs``
+     - 123 ps run
+     - all known (5)
+     - passed
+   * - ``al1_tag_pipe``
+     - 245 ps run
+     - all known (21)
+     - passed
+   * - ``al1_epoch_mgr``
+     - an earlier run
+     - all known (9)
+     - passed
+   * - ``al1_mshr``
+     - an earlier run
+     - all known (7)
+     - not run
+   * - ``al1_ret_path``
+     - large build
+     - all known (4)
+     - not run
+   * - ``al1_data_banks``
+     - ``Banks 2``, with the tag pipe's data operation taken as known, since that unit leaves
+       reset with it known
+     - all known (5)
+     - not possible at reduced sizes
+   * - ``al1_link``
+     - ``RspLines 4``
+     - all known (14)
+     - not possible at reduced sizes
+   * - ``al1_atomic``
+     - the small build's sizes, and the smallest sizes
+     - all known (9 each)
+     - not possible at reduced sizes
+   * - ``al1_store_path``
+     - none
+     - not run
+     - not run
+
+Mutants
+-------
+
+``dv/mutants.tsv`` holds 30 one-line faults, planted on purpose as deliberate test bugs and never
+in the product. Each line was drawn with ``shuf`` from the lines of the units, half of them in
+control logic, and its fault picked from a fixed list of operators. ``make mutants`` applies the
+faults to a copy of the repository under ``build/mutants``, where ``+mutant=<id>`` selects a fault
+at run time so that each testbench is built once, and a row whose line cannot be rewritten that
+way gets a copy of its own. Every test first runs without a fault and must pass. A row is killed
+when its test fails, by a check, an assertion or the cycle watchdog. The target fails on a build
+error, a wall-clock time-out, a row whose text is no longer found near its line, or a survivor
+that has neither a passing eqy proof in ``dv/eqy`` nor a waiver in ``dv/mutants_waived.txt``.
+Every row ran at seed 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Outcome
+     - Rows
+   * - killed
+     - 26
+   * - survived, proved equivalent with eqy
+     - M005 (reset value of the assembly error flag, response buffer at 4 MSHRs, 4 write tags and
+       2 response lines, proved from reset), M026 (sweeper debt compare, epoch manager at the small
+       build's sizes)
+   * - survived, waived
+     - M017, M028 (reasoned from the code, not proved)
+
+M030 left the table because its line is gone, and M033 was drawn in its place.
+
+Parameter sweep
+---------------
+
+``make sweep SWEEP_ONLY="small_e4 large_e16 large_e6 small_e12 wide_e4_default small_e4_dr11"
+SWEEP_PARALLEL=1`` ran the six builds of ``SWEEP_ALL`` that ``make test`` leaves out, at seed 1,
+without coverage instrumentation. The other two entries, ``wide_e4`` and ``small_e16``, are built
+and run by every ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 44 28 10
+
+   * - Build
+     - Parameters
+     - Tests
+     - Result
+   * - ``small_e4``
+     - small build, EpochW = 4, Ways = 2, Mshrs = 4, Waves = 2
+     - ``epoch_random``, ``random_mix``, ``epoch_wrap``
+     - pass
+   * - ``large_e16``
+     - large build, EpochW = 16, Ways = 16, Mshrs = 64, Waves = 64
+     - ``epoch_random``, ``random_mix``
+     - pass
+   * - ``large_e6``
+     - large build, EpochW = 6, Ways = 16, Mshrs = 4, Waves = 2
+     - ``epoch_random``, ``random_mix``, ``epoch_wrap``
+     - pass
+   * - ``small_e12``
+     - small build, EpochW = 12, Ways = 2, Mshrs = 64, Waves = 64
+     - ``epoch_random``, ``random_mix``
+     - pass
+   * - ``wide_e4_default``
+     - large build, Ways = 2, EpochW = 4
+     - ``dr11_acquire_miss``, ``epoch_wrap``, ``epoch_random``
+     - pass
+   * - ``small_e4_dr11``
+     - small build, EpochW = 4
+     - ``dr11_acquire_miss``, ``epoch_wrap``, ``epoch_random``
+     - pass
+
+Coverage
+--------
+
+``make coverage`` ran in the ``.ci/run`` above, on the full ``make test`` at seed 1. It counts only
+the tests that passed, so the failing ``amoerr_mixed`` is left out. ``dv/coverage_waivers.txt`` is
+empty.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 25 20
+
+   * - Measure
+     - Hit
+     - Total
+     - Goal
+   * - Lines of ``rtl/``
+     - 1,857
+     - 1,864 (99.6%)
+     - 90%
+   * - Branches of ``rtl/``
+     - 672
+     - 678 (99.1%)
+     - 90%
+   * - Cover points of the test plan
+     - 87
+     - 87
+     - every one
+
+The cover point ``cov_dr4_wc_data_pending`` of design review DR-4 was hit 51 times in that run, 25
+times on each build (16 in ``cover_dr4_pending``, 8 in ``wc_inplace`` and 1 in ``wc_stage_race``)
+and once in ``atomic_ret_error`` on the small build.
+
+Formal proofs
+-------------
+
+``make formal`` proves the eight properties of the formal proofs reference at small sizes, six
+unbounded and two bounded. The times below come from separate runs on a shared machine and are
+wall-clock times unless processor time is named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 15 25
+
+   * - Proof
+     - Mode and depth
+     - Result
+     - Run time
+   * - ``link_pool``
+     - prove
+     - PASS
+     - 496 s of processor time
+   * - ``epoch_window``
+     - prove
+     - PASS
+     - 6 s
+   * - ``epoch_window_line``
+     - bmc, depth 32
+     - PASS
+     - 94 s
+   * - ``epoch_acquire``
+     - prove
+     - PASS
+     - 45 s
+   * - ``epoch_release``
+     - bmc, depth 20
+     - PASS
+     - 44 s
+   * - ``ret_path``
+     - prove, k-induction, depth 2 (Bitwuzla)
+     - PASS
+     - 25 s (24 s processor time)
+   * - ``mshr_alloc``
+     - prove, k-induction, depth 8 (Yices)
+     - PASS
+     - 8 s (6 s processor time)
+   * - ``tag_holder``
+     - prove, PDR
+     - PASS
+     - 29 s (17 s processor time)
+
+Each harness was also run once against a planted fault, outside ``make formal``, and failed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 53 25
+
+   * - Proof
+     - Planted fault
+     - Outcome
+   * - ``ret_path``
+     - a list append that always starts a new list head
+     - fails
+   * - ``mshr_alloc``
+     - a store that no longer closes the open MSHR of its line
+     - fails
+   * - ``tag_holder``
+     - a lookup that ignores the commit record for a line installed one cycle earlier
+     - fails
+   * - ``tag_holder``
+     - the arbiter puts fills ahead of invalidates
+     - the invalidate property fails at step 1
+   * - ``epoch_window``
+     - the sweeper's retirement removed from the harness
+     - fails at step 19
+   * - ``epoch_release``
+     - completion bound of 8 cycles instead of 9
+     - fails at step 14
+
+Not run in ``make formal``:
+
+* ``epoch_window_line`` did not finish as an unbounded proof (``abc pdr`` passed 37 frames in about
+  200 s), and ``epoch_release`` did not finish as one within 5 minutes, so both are bounded.
+* The window and acquire properties were proved at 4 sets only.
+* The general release completion bound was checked only on a copy of the release harness. It passed
+  at depth 24 with two release queue places and at depth 28 with four, and with a bound one lower
+  it failed at steps 13 and 16.
+* The check that ``tb_epoch_monitor`` fails with the sweeper disabled has not been run.
+
+Model checking
+--------------
+
+``make model`` runs the six configurations of the model checking reference on one thread of a
+shared machine, each with its own liveness proof. Every run reports no error, reaches every cover
+of its operation mix and finishes within its limit of 300 s of processor time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 25 20
+
+   * - Run
+     - States
+     - Rules fired
+     - Seconds
+   * - protocol-epochs
+     - 1,487,268
+     - 12,205,154
+     - 129
+   * - protocol-releases
+     - 738,368
+     - 4,958,196
+     - 44
+   * - protocol-wide
+     - 442,905
+     - 2,260,374
+     - 21
+   * - pipeline-data
+     - 881,766
+     - 3,766,812
+     - 82
+   * - pipeline-epochs
+     - 90,872
+     - 579,788
+     - 9
+   * - pipeline-evict
+     - 641,780
+     - 2,435,703
+     - 82
