@@ -597,9 +597,9 @@ Each harness was also run once against a planted fault, outside ``make formal``,
    * - ``tag_holder``
      - the arbiter puts fills ahead of invalidates
      - the invalidate property fails at step 1
-   * - ``epoch_window``
-     - the sweeper's retirement removed from the harness
-     - fails at step 19
+   * - ``epoch_window``, ``epoch_window_line``
+     - the sweeper's retirement removed from their shared harness, at 4-bit epochs
+     - fails at step 19, within the depth of ``epoch_window_line``
    * - ``epoch_release``
      - completion bound of 8 cycles instead of 9
      - fails at step 14

@@ -163,8 +163,8 @@ The sign-off results (`doc/signoff.rst`) give each run with its parameters and w
 - `epoch_release` proves its 9-cycle bound only with the release lane always ready, a deferred flip
   admitted at once and no system releases. The general 10-cycle bound was proved only on a copy of
   the harness, outside `make formal`.
-- The line-epoch check at stage C and the testbench monitor see a line only when it is read, and a
-  wrapped age reads as young, so only the bounded proof `epoch_window_line` tracks a line's true age.
+- The line-epoch check at stage C and the testbench monitor see a line only when it is read, and
+  a wrapped age reads as young, so only the bounded proof `epoch_window_line` tracks its true age.
 - Mutants M017 and M028 are waived by reasoning from the code, not by proof.
 - `.ci/run` took 2,345 s on a shared machine, over the half hour aimed at, and under heavier load
   the eqy proof of M005 once hit its 900 s limit and failed `make mutants`.
