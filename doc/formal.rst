@@ -3,98 +3,32 @@ Formal proofs
 
 ``make formal`` runs every ``dv/formal/*.sby`` with SymbiYosys, several at a time, each with a
 time limit (``FORMAL_TIMEOUT``, 900 s by default). The target passes only if every proof ends in
-PASS. A failed, undecided or timed-out proof fails it.
+PASS. A failed, undecided or timed-out proof fails it. The results and run times are given in the
+sign-off results.
 
-Link and epoch proofs
----------------------
+Each harness instantiates one unit at the small sizes given below. The unit is read with
+``SYNTHESIS`` defined, so its own concurrent assertions are left out, because Yosys takes only
+single-expression properties. The harness states the properties as immediate assertions, constrains
+the inputs by assumptions to what the neighbouring units and the L2 can send, and keeps in shadow
+state the history that a property needs. Reset is asserted in the first cycle. Every property is
+also written as a concurrent assertion in its unit, so each top-level test checks it in Verilator.
 
-Each harness instantiates one unit with the sizes given in the table. The unit is read with
-``SYNTHESIS`` defined, so its own concurrent assertions are left out, and the harness states the
-properties as immediate assertions. Its inputs are constrained to the legal protocol by
-assumptions, and shadow state in the harness keeps the history that a property needs. Reset is
-asserted in the first cycle.
+``ret_path`` and ``mshr_alloc`` are proved by k-induction. Their harnesses also assert invariants
+that tie each state register of the unit to the shadow state, so the induction step closes at a
+small depth. The invariants are proved along with the properties and are not assumed.
 
-The RTL carries the same rules as concurrent assertions, which run in every top-level test.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Proof
-     - Concurrent assertions
-   * - ``link_pool``
-     - ``WriteTagHandedOnce``, ``WriteTagsConserved``, ``DoneOfWaitingTag``, ``TagFreeTwice``,
-       ``ReqCreditsBounded``, ``WdCreditsBounded`` (``al1_link``), ``L2CreditsBounded``,
-       ``CreditsConserved`` (``al1_rsp_buf``)
-   * - ``epoch_window``, ``epoch_window_line``
-     - ``WaveEpochInWindow``, ``DebtBounded`` (``al1_epoch_mgr``), ``LineEpochInWindow``
-       (``al1_tag_pipe``)
-   * - ``epoch_acquire``
-     - ``AcqNextCycle`` (``al1_epoch_mgr``)
-   * - ``epoch_release``
-     - ``ReleaseWithinBound`` (``al1_wr_track``), in the general form given below
-
-The link harness models stage C and the L2. Stage C reserves and pushes messages as the outbound
-queue expects them, reads reuse an MSHR index only after its fill was taken, and the atomic unit
-frees the tag of a returning atomic only after its fill was taken. A write tag acknowledged with
-the error flag stays held until the store path admits its invalidate. The L2 returns only the
-request and write-data credits it owes, sends a response beat only while it holds a response
-credit, answers every outstanding request exactly once, and keeps the beats of one data response
-together. The harness checks the unit against a model of the queue, the tag pools and the three
-credit counters built from port events alone. It requires that a request is sent exactly in the
-cycles in which the model allows one, which shows that no credit or tag is lost or invented.
-
-The epoch harnesses model stages A, T and C around the epoch manager. Stage A admits one
-operation per cycle, admits the sweeper only when it asks and never admits a load while the
-sweeper is urgent. The window proofs track one line of a chosen set. The line is installed by a
-fill with an epoch younger than the retire threshold (the issue epoch of an open MSHR) and is
-cleared when a sweeper visit of its set reaches C with the line's age at the threshold or above.
-Lookups by other operations, which also retire old lines, are left out, so only the sweeper
-retires the line.
-
-The release harness models stage C and the link for the write tracking unit. Stores join their
-wave in its current phase, writes are sent on free tags with a wave and phase that joined them,
-and each is acknowledged once. The release lane is always ready and a deferred phase flip is
-admitted at A in the cycle it is offered. System releases are not included.
-
-In simulation the bound is checked in a form that holds without these limits. ``ReleaseWithinBound``
-in ``al1_wr_track`` counts, for each wave, the cycles after its write counters clear, which is two
-cycles after the last acknowledgement reaches the unit, and after its last store or release passes
-C. A system release counts as an outstanding write until its system message is acknowledged. Cycles
-in which a finished release of the wave waits for the lane, because ``rel_cpl_ready_i`` is low or
-another wave takes the lane, and cycles in which its deferred flip is offered but not admitted at A
-are not counted. While a release of the wave has not been accepted, the count must not exceed
-``RelQueueDepth`` + 4, which is 8 in both builds. The longest case is a release that drains on the
-acknowledgement with three deferred releases behind it, which complete one per cycle after their
-shared flip.
-
-A completion is therefore accepted within ``RelQueueDepth`` + 6 counted cycles of the last
-acknowledgement, which is 10 cycles in both builds and 8 with the two queue places of the proof. The
-proof's bound is one cycle longer because it also counts the cycles in which the other wave takes
-the lane or the flip.
-
-The count was also checked on a copy of the release harness that reads it as an immediate assertion,
-with the lane ready at random, a flip admitted in any cycle in which it is offered, and system
-releases whose messages are sent and acknowledged at random. It passed at depth 24 with two release
-queue places and at depth 28 with four, and with a bound one lower it failed at steps 13 and 16.
-That copy is not part of ``make formal``.
-
-``ReleaseWithinBound`` ran without firing at seed 1 on both builds in the nine tests of
-``RELEASE_TESTS`` (``dv/tests_release.mk``) and in ``dr3_release``, ``dr5_sys_release``,
-``dr7_release_pair``, ``dr12_release_burst``, ``cover_releases``, ``epoch_window``,
-``rel_lane_stall``, ``sys_release_order``, ``random_mix`` and ``regs_access``. A count printed from
-a copy of the unit reached 6 in several of these tests and 7 in ``random_mix`` on the large build.
-The other top-level tests have not been run with it.
+Proofs
+------
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 12 18 34 10 12
+   :widths: 13 15 22 38 12
 
    * - Proof
      - Unit
      - Sizes
      - Property
      - Mode and depth
-     - Result and run time
    * - ``link_pool``
      - ``al1_link`` with ``al1_outq`` and ``al1_rsp_buf``
      - 4 MSHRs, 2 write tags, 2 response lines of 2 beats (``LinkBytes`` 64), outbound queue 2,
@@ -106,20 +40,17 @@ The other top-level tests have not been run with it.
        between zero and the grant, and the L1 returns a response credit exactly when it owes one.
        A legal L2 causes no tag, beat or credit error and cuts off no response.
      - prove
-     - PASS, 496 s of processor time
    * - ``epoch_window``
      - ``al1_epoch_mgr``
      - 4 sets, 2 waves, 4-bit epochs
      - Every wave acquire epoch is younger than the retire threshold (4). The sweeper debt never
        exceeds ``UrgentDebt - 1 + 2 * Sets``.
      - prove
-     - PASS, 6 s
    * - ``epoch_window_line``
      - ``al1_epoch_mgr``
      - 4 sets, 2 waves, 4-bit epochs
      - The tracked line is younger than half the counter range (8) while it is valid.
      - bmc, depth 32
-     - PASS, 94 s
    * - ``epoch_acquire``
      - ``al1_epoch_mgr``
      - 4 sets, 2 waves, 4-bit epochs, 4 completion places
@@ -127,59 +58,13 @@ The other top-level tests have not been run with it.
        repeated. While the lane is ready, an acquire at C is on the lane in the next cycle, three
        cycles after its front-side handshake, because a request takes two cycles from A to C.
      - prove
-     - PASS, 45 s
    * - ``epoch_release``
      - ``al1_wr_track``
      - 2 waves, 1 write-combining and 1 combining entry, 2 write tags, release queues of 2
      - Every release completion is accepted at most 9 cycles after the acknowledgement of the
        last counted write of its wave reaches the unit, or after the release reaches C when no
-       write is left. With a bound of 8 the check fails at step 14.
+       write is left.
      - bmc, depth 20
-     - PASS, 44 s
-
-Run times are wall-clock times from one ``make formal`` with all five proofs running side by
-side on a shared machine of 8 cores. The largest processor time was 179 s (``link_pool``).
-
-The window proof at 4-bit epochs was also run with the sweeper's retirement removed from the
-harness. It then fails at step 19, within the depth of ``epoch_window_line``. The window and
-acquire properties were proved at 4 sets only. ``epoch_window_line`` did not finish as an
-unbounded proof (``abc pdr`` passed 37 frames in about 200 s) and ``epoch_release`` did not
-finish as one within 5 minutes, so both are bounded.
-
-In the top-level testbench ``tb_epoch_monitor`` checks on every cycle that the counter moves by
-at most one, and that every wave epoch, every open MSHR and every valid way read at C is younger
-than half the counter range. The test ``epoch_window`` fills every way of every set, then runs
-acquires with misses and random probes of the resident lines, first with the pipe idle between
-steps and then busy. It also runs on the sweep build ``wide_e4`` (256 sets at 4-bit epochs).
-The monitor, the test and the new concurrent assertions have not yet been run in simulation, and
-the check that the monitor fails with the sweeper disabled has not been run either.
-
-Return path, MSHR and tag pipeline proofs
------------------------------------------
-
-Each proof instantiates one unit at the smallest size at which its requests collide and drives
-every input from a free variable. Assumptions in the harness keep the inputs to what the
-neighbouring units can send. The properties are immediate assertions in the harness, and shadow
-state kept by the harness supplies the history a property needs. The unit's own concurrent
-assertions are compiled out with ``SYNTHESIS``, because Yosys takes only single-expression
-properties. Every property is also written as a concurrent assertion in its unit, so each
-top-level test checks it in Verilator.
-
-``ret_path`` and ``mshr_alloc`` are proved by k-induction. Besides the properties, their harnesses
-assert invariants that tie each state register of the unit to the shadow state, so the induction
-step closes at a small depth. The invariants are proved along with the properties and are not
-assumed. ``tag_holder`` is proved by PDR in ABC. No proof is bounded.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 11 14 20 29 13 13
-
-   * - Proof
-     - Unit
-     - Sizes
-     - Property
-     - Mode and depth
-     - Result and run time
    * - ``ret_path``
      - ``al1_ret_path``
      - 2 waves and the extra list, 4 return entries, 4 return slots
@@ -187,7 +72,6 @@ assumed. ``tag_holder`` is proved by PDR in ABC. No proof is bounded.
        Entry and slot free bits, slot reference counts and the offered entry and slot always
        match the waiters counted by the harness.
      - prove, k-induction, depth 2 (Bitwuzla)
-     - PASS, 25 s (24 s processor time)
    * - ``mshr_alloc``
      - ``al1_mshr``
      - 4 MSHRs, 2 lines, 4-bit epochs
@@ -195,25 +79,70 @@ assumed. ``tag_holder`` is proved by PDR in ABC. No proof is bounded.
        allocates. A merge joins the one installable MSHR of its line and gets its slot. At most
        one MSHR per line is open, and a fill is installable only if nothing superseded it.
      - prove, k-induction, depth 8 (Yices)
-     - PASS, 8 s (6 s processor time)
    * - ``tag_holder``
      - ``al1_tag_pipe`` with ``al1_tag_array`` and ``al1_plru``
      - 2 sets, 2 ways, 4 tags per set, 4-bit epochs, two-beat lines
      - Two valid ways of one set never hold the same tag. The lookup at C, corrected by the
        commit record, equals the tag, epoch and valid arrays. An invalidate offered at A is
        admitted in the same cycle.
-     - prove, PDR
-     - PASS, 29 s (17 s processor time)
+     - prove, PDR (ABC)
 
-The run times are those of one ``make formal`` run with the three proofs side by side on a shared
-machine. The whole target took 63 s.
+``epoch_window_line`` did not finish as an unbounded proof (``abc pdr`` passed 37 frames in about
+200 s), and ``epoch_release`` did not finish as one within 5 minutes, so both are bounded. The
+window and acquire properties are proved at 4 sets only.
 
-Each proof was also run once against a copy of its unit with a single planted fault, and none
-passed. The faults were a list append that always starts a new list head (``al1_ret_path``), a
-store that no longer closes the open MSHR of its line (``al1_mshr``) and a lookup that ignores
-the commit record for a line installed one cycle earlier (``al1_tag_pipe``). The invalidate
-property of ``tag_holder`` also fails, at step 1, on the arbiter that put fills ahead of
-invalidates.
+Harnesses
+---------
+
+Link
+~~~~
+
+The link harness models stage C and the L2. Stage C reserves and pushes messages as the outbound
+queue expects them, reads reuse an MSHR index only after its fill was taken, and the atomic unit
+frees the tag of a returning atomic only after its fill was taken. A write tag acknowledged with
+the error flag stays held until the store path admits its invalidate. The L2 returns only the
+request and write-data credits it owes, sends a response beat only while it holds a response
+credit, answers every outstanding request exactly once, and keeps the beats of one data response
+together. The harness checks the unit against a model of the queue, the tag pools and the three
+credit counters built from port events alone. It requires that a request is sent exactly in the
+cycles in which the model allows one, which shows that no credit or tag is lost or invented.
+
+Epoch manager
+~~~~~~~~~~~~~
+
+The epoch harnesses model stages A, T and C around the epoch manager. Stage A admits one
+operation per cycle, admits the sweeper only when it asks and never admits a load while the
+sweeper is urgent. The window proofs track one line of a chosen set. The line is installed by a
+fill with an epoch younger than the retire threshold (the issue epoch of an open MSHR) and is
+cleared when a sweeper visit of its set reaches C with the line's age at the threshold or above.
+Lookups by other operations, which also retire old lines, are left out, so only the sweeper
+retires the line.
+
+Release completion
+~~~~~~~~~~~~~~~~~~
+
+The release harness models stage C and the link around the write tracking unit. Stores join their
+wave in its current phase, writes are sent on free tags with a wave and phase that joined them,
+and each is acknowledged once. The release lane is always ready, a deferred phase flip is
+admitted at A in the cycle it is offered, and system releases are not included.
+
+Simulation checks the bound in a general form that holds without these limits.
+``ReleaseWithinBound`` in ``al1_wr_track`` counts, for each wave, the cycles after its write
+counters clear, which is two cycles after the last acknowledgement reaches the unit, and after its
+last store or release passes C. A system release counts as an outstanding write until its system
+message is acknowledged. Cycles in which a finished release of the wave waits for the lane,
+because ``rel_cpl_ready_i`` is low or another wave takes the lane, and cycles in which its
+deferred flip is offered but not admitted at A are not counted. While a release of the wave has
+not been accepted, the count must not exceed ``RelQueueDepth`` + 4, which is 8 in both builds. The
+longest case is a release that drains on the acknowledgement with three deferred releases behind
+it, which complete one per cycle after their shared flip.
+
+A completion is therefore accepted within ``RelQueueDepth`` + 6 counted cycles of the last
+acknowledgement, which is 10 cycles in both builds and 8 with the two queue places of the proof.
+The proof's bound is one cycle longer, because it also counts the cycles in which the other wave
+takes the lane or the flip. The general form was checked formally only on a copy of the release
+harness, outside ``make formal`` (see the sign-off results). A count printed from a copy of the
+unit reached 6 in several top-level tests and 7 in ``random_mix`` on the large build.
 
 Return path
 ~~~~~~~~~~~
@@ -263,42 +192,83 @@ installable. Fills of any line may therefore install, including two installable 
 line back to back, which is more than ``al1_mshr`` allows. The epoch advances by one at a time
 and the wave's acquire epoch is younger than the retire age.
 
-Assertions in the units
-~~~~~~~~~~~~~~~~~~~~~~~
+Concurrent assertions
+---------------------
 
-The assertions below restate the proved properties for simulation. They run beside the units'
-earlier assertions on the same rules, such as ``AllocHasFree``, ``FillOfLiveEntry`` and
-``FreeCountMatches`` in ``al1_mshr`` and ``OneHolderPerLine`` in ``al1_tag_pipe``.
+The assertions below restate the proved properties in the units, and run in every top-level test
+of ``make test``. They run beside the units' other assertions on the same rules, such as
+``AllocHasFree``, ``FillOfLiveEntry`` and ``FreeCountMatches`` in ``al1_mshr`` and
+``OneHolderPerLine`` in ``al1_tag_pipe``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 28 52
+   :widths: 18 18 26 38
 
-   * - Unit
+   * - Proof
+     - Unit
      - Assertion
      - Checks
-   * - ``al1_ret_path``
+   * - ``link_pool``
+     - ``al1_link``
+     - ``WriteTagHandedOnce``, ``WriteTagsConserved``, ``DoneOfWaitingTag``, ``TagFreeTwice``,
+       ``ReqCreditsBounded``, ``WdCreditsBounded``
+     - the write tag and request credit rules of the proof
+   * - ``link_pool``
+     - ``al1_rsp_buf``
+     - ``L2CreditsBounded``, ``CreditsConserved``
+     - the response credit rules of the proof
+   * - ``epoch_window``, ``epoch_window_line``
+     - ``al1_epoch_mgr``
+     - ``WaveEpochInWindow``, ``DebtBounded``
+     - every wave epoch is younger than the retire threshold, and the sweeper debt bound
+   * - ``epoch_window``, ``epoch_window_line``
+     - ``al1_tag_pipe``
+     - ``LineEpochInWindow``
+     - every valid way looked up at C is younger than half the counter range
+   * - ``epoch_acquire``
+     - ``al1_epoch_mgr``
+     - ``AcqNextCycle``
+     - an acquire at C that finds the completion FIFO drained is on the lane in the next cycle
+   * - ``epoch_release``
+     - ``al1_wr_track``
+     - ``ReleaseWithinBound``
+     - the general release completion bound above
+   * - ``ret_path``
+     - ``al1_ret_path``
      - ``PopInTakeOrder``
      - The entry popped from a list is the oldest one taken for that list.
-   * - ``al1_ret_path``
+   * - ``ret_path``
+     - ``al1_ret_path``
      - ``SlotRefsCountWaiters``
      - Each slot's reference count equals the number of live entries that point to it.
-   * - ``al1_ret_path``
+   * - ``ret_path``
+     - ``al1_ret_path``
      - ``SlotFreeWithoutWaiters``
      - A slot is free exactly when no live or appending entry points to it.
-   * - ``al1_ret_path``
+   * - ``ret_path``
+     - ``al1_ret_path``
      - ``EntryFreeWhenNotLive``
      - An entry is free exactly when it is neither live nor being appended.
-   * - ``al1_mshr``
+   * - ``mshr_alloc``
+     - ``al1_mshr``
      - ``OneOpenEntryPerLine``
      - At most one open entry holds the line of the previous operation at C. A second open entry
        can only come from an allocation, so this catches it in the cycle it appears.
-   * - ``al1_mshr``
+   * - ``mshr_alloc``
+     - ``al1_mshr``
      - ``WriteClosesLine``
      - No entry of a line is open in the cycle after a store or atomic to that line passed C.
-   * - ``al1_mshr``
+   * - ``mshr_alloc``
+     - ``al1_mshr``
      - ``ReservationsFit``
      - Loads reserved between A and C never outnumber the free entries.
-   * - ``al1_tag_pipe``
+   * - ``tag_holder``
+     - ``al1_tag_pipe``
      - ``InstallKeepsOneHolder``
      - A fill installs into the way that already holds its line, if any.
+
+In the top-level testbench ``tb_epoch_monitor`` checks on every cycle that the counter moves by
+at most one, and that every wave epoch, every open MSHR and every valid way read at C is younger
+than half the counter range. The test ``epoch_window`` fills every way of every set, then runs
+acquires with misses and random probes of the resident lines, first with the pipe idle between
+steps and then busy. It also runs on the sweep build ``wide_e4`` (256 sets at 4-bit epochs).
