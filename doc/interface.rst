@@ -7,8 +7,8 @@ signals acquire and release completion on two lanes, and talks to the L2 slices 
 link. The cache is write-through and no-write-allocate and is never snooped. Coherence rests on the
 scoped memory model described below.
 
-This document specifies everything that can be seen at the ports and registers. The register map
-is in the register reference.
+This specification covers everything seen at the ports and registers. The register map and fields
+are given in the register reference.
 
 Builds and parameters
 ---------------------
@@ -406,6 +406,15 @@ The L1 raises ``link_rsp_credit_o`` for one cycle per credit it returns. It retu
 a data beat when the beat's buffer space is free again, and the credit of an acknowledgement at
 once.
 
+Duties of the L2
+~~~~~~~~~~~~~~~~
+
+The L2 must perform requests to one line in the order it receives them, and it must acknowledge a
+write, reduction or atomic only after it has been applied. A write or reduction that it
+acknowledges with the error flag, and an atomic that it answers with the error flag on any beat,
+must leave its memory unchanged. It performs a system acquire before any later request from the
+same L1. The testbench's L2 model implements these duties.
+
 Faulty beats
 ~~~~~~~~~~~~
 
@@ -449,14 +458,13 @@ is lost. The terms below are used in the table.
        beyond the credits never cuts off a response.
      - ``ERR_LINK_CREDIT``, line 0
 
-A cut-off response is handled like any data response with the error flag. Every load and
-returning atomic waiting for it gets the error flag, nothing is installed, and the MSHR of a read
-or the write tag of an atomic is freed as for any error fill. Its buffer space is freed at once,
-and one credit is returned for each of its beats that was received within the credits. A cut-off
-returning atomic counts as acknowledged with the error flag. Because the cut-off tag is no longer
-outstanding, a beat with that tag that arrives from the cutting beat on, until the tag is used by
-a new request, is dropped. Beat 0 reports ``ERR_LINK_TAG`` and any other beat ``ERR_LINK_BEAT``
-with line 0. Responses that are not cut off carry on normally.
+A cut-off response is handled like any data response with the error flag. Every load and returning
+atomic waiting for it gets the error flag, nothing is installed, and the MSHR of a read or the write
+tag of an atomic is freed as for any error fill. Its buffer space is freed at once, and one credit
+is returned for each of its beats that was received within the credits. Because the cut-off tag is
+no longer outstanding, a beat with that tag that arrives from the cutting beat on, until the tag is
+used by a new request, is dropped. Beat 0 reports ``ERR_LINK_TAG`` and any other beat
+``ERR_LINK_BEAT`` with line 0. Responses that are not cut off carry on normally.
 
 A data response that takes a beat beyond the credits gives up its buffer space at that beat. The
 credits of its earlier beats are returned, and its later beats are taken without their data, with
@@ -469,15 +477,6 @@ and every beat within the credits returns exactly one credit. A response without
 (cut off, or with a beat beyond the credits) is passed on as an error fill without data. Any
 number of these can wait for stage A at once, one per read or returning atomic at most, so cut-offs
 in quick succession are handled like a single one.
-
-Duties of the L2
-~~~~~~~~~~~~~~~~
-
-The L2 must perform requests to one line in the order it receives them, and it must acknowledge a
-write, reduction or atomic only after it has been applied. A write or reduction that it
-acknowledges with the error flag, and an atomic that it answers with the error flag on any beat,
-must leave its memory unchanged. It performs a system acquire before any later request from the
-same L1. The testbench's L2 model implements these duties.
 
 Errors
 ------
@@ -506,14 +505,13 @@ before the write, and a release accepted after the write reports it unless an ea
 the wave did. Failures reported together share one error flag. An illegal release never reports a
 failed write. A returning atomic whose response carries the error flag counts as a write
 acknowledged with the error flag at the last beat of that response, or at the beat that cut it
-off. The write tag of such a write stays in use until its invalidate operation has entered the
-pipeline.
+off.
 
 A faulty response beat sets the sticky error status with ``ERR_LINK_TAG``, ``ERR_LINK_CREDIT`` or
 ``ERR_LINK_BEAT`` as given under Faulty beats, and raises ``irq_o`` when the interrupt is enabled.
-A line that lost a beat, or was cut off, completes with the error flag to every waiting load.
-A fill with the error flag never installs its line. A line that was not resident before therefore
-misses on its next load and is read from the L2 again.
+A line that lost a beat, or was cut off, completes with the error flag to every waiting load and
+is not installed, so a line that was not resident before misses on its next load and is read from
+the L2 again.
 
 Targets
 -------
