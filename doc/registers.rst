@@ -1,14 +1,14 @@
 Register reference
 ==================
 
-The register block is an APB3 completer on the block clock. It has a 12-bit byte address and
-32-bit registers on word boundaries. Address bits 1 and 0 are ignored. Every access completes in
-its access phase. ``apb_pready_o`` is 1 outside reset and 0 while ``rst_ni`` is low, so no access
-completes in reset. An access to an address that holds no register completes with
+The register block is an APB3 completer on the block clock. It has a 12-bit byte address and 32-bit
+registers on word boundaries. Address bits 1 and 0 are ignored. Every access completes in its access
+phase. ``apb_pready_o`` is 1 outside reset and 0 while ``rst_ni`` is low, so no access completes and
+no write takes effect in reset. An access to an address that holds no register completes with
 ``apb_pslverr_o`` set, reads zero and changes nothing. Writes to read-only registers and to
 read-only fields are ignored without an error. Reserved bits read as zero.
 
-The register offsets and field masks are also given in the C header ``include/al1_regs.h``.
+The C header ``include/al1_regs.h`` gives the register offsets and field masks.
 
 Register map
 ------------
@@ -88,7 +88,7 @@ Register map
    * - 0x05C
      - ``CNT_LANES``
      - RO
-     - Lane operations combined into a reduction entry.
+     - Lane operations merged into an open reduction entry.
    * - 0x060
      - ``CNT_REDUCE``
      - RO
@@ -320,9 +320,11 @@ Event counters
 
 The nine counters at 0x040 to 0x060 are 32 bits wide, count from zero after reset, wrap from
 0xFFFFFFFF to zero and cannot be written. Each counts the events reported in a cycle, so a counter
-changes by at most one per cycle, except ``CNT_LANES``, which adds the number of lane operations
-merged in that cycle. An event is added one cycle after the cycle that reports it, so a read
-returns the count of the events reported before the cycle ahead of its access phase.
+changes by at most one per cycle, except ``CNT_LANES``, which adds the lane operations merged into
+an open reduction entry in that cycle, counting a word for a 32-bit and a pair for a 64-bit
+operation. The operation that opens an entry is not counted. An event is added one cycle after the
+cycle that reports it, so a read returns the count of the events reported before the cycle ahead of
+its access phase.
 
 ``CNT_HIT`` and ``CNT_MISS`` count legal loads only, so an illegal load is neither a hit nor a
 miss. ``CNT_MERGE`` counts misses that joined an open MSHR, and every other miss sends a read.
@@ -333,4 +335,4 @@ Reset
 -----
 
 Reset clears the control fields to the values in the tables above, every status bit, the recorded
-error and every counter. While reset is asserted, no access completes and writes have no effect.
+error and every counter.
