@@ -60,9 +60,9 @@ Synthesis
 ---------
 
 ``make synth`` synthesizes the large build with each of the nine units of ``al1_top`` kept as a
-module of its own, and times the whole netlist at the slow corner before placement, on data pins,
-at 2,222 ps. Paths between units are therefore timed as well. No endpoint fails. Area is that of
-the cells and macros, and flops count every sequential cell.
+module of its own, and times the whole netlist at the slow corner before placement, on data pins, at
+2,222 ps. Paths between units are therefore timed as well. No endpoint fails. The small build is not
+synthesized. Area is that of the cells and macros, and flops count every sequential cell.
 
 .. list-table::
    :header-rows: 1
@@ -184,15 +184,16 @@ configuration (``syn/config.mk``) and one SDC (``syn/al1_top.sdc``), with ``clk_
 A unit over 40,000 cells at the large build's sizes is laid out at the small build's value of the
 parameter that scales it, given in ``PNR_PARAMS``.
 
-The registers on the far side of a unit's ports hang on the same clock tree as its own, so the
-ports are timed against a virtual clock ``clk_io`` of the same period, with 444 ps maximum and
-44 ps minimum external delay on every port. The source latency of ``clk_io`` is the unit's port
-clock latency, the shortest clock arrival at its register and macro clock pins at the slow
-corner. One figure serves both corners, and the fast corner's tree is about a third shorter, so
-the shortest arrival is used rather than the mean. The first figure of a unit is read from a tree
-built without timing repair (``make pnr PNR_STOP=cts``) and scaled by 0.79, and a routed unit
-takes the figure of its routed tree. Before placement the virtual clock is ideal, like the core
-clock. Hold repair before routing aims at 20 ps of slack.
+The registers on the far side of a unit's ports hang on the same clock tree as its own, so the ports
+are timed against a virtual clock ``clk_io`` of the same period, with 444 ps maximum and 44 ps
+minimum external delay on every port. The source latency of ``clk_io`` is the unit's port clock
+latency, the shortest clock arrival at its register and macro clock pins at the slow corner. One
+figure serves both corners, and the fast corner's tree is about a third shorter, so the shortest
+arrival is used rather than the mean. The first figure of a unit is read from a tree built without
+timing repair (``make pnr PNR_STOP=cts``) and scaled by 0.79, and a routed unit takes the figure of
+its routed tree. The factor is the ratio by which the tag pipe's routed tree came out shorter than
+its unrepaired one. Before placement the virtual clock is ideal, like the core clock. Hold repair
+before routing aims at 20 ps of slack.
 
 A layout run fails when
 
@@ -619,7 +620,8 @@ Model checking
 
 ``make model`` runs the six configurations of the model checking reference on one thread of a
 shared machine, each with its own liveness proof. Every run reports no error, reaches every cover
-of its operation mix and finishes within its limit of 300 s of processor time.
+of its operation mix and finishes within its limit of 300 s of processor time. What each run
+leaves out is listed in the model checking reference.
 
 .. list-table::
    :header-rows: 1

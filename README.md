@@ -64,6 +64,7 @@ taken only the register block to sign-off (see Known issues).
 | small | 16 KB | 4 | 2 (a line in two cycles) | 16 | 8 | 6 | 4 | 32 bytes |
 
 Each build has a package under `rtl/cfg/` and a file list, `rtl/al1_large.f` or `rtl/al1_small.f`.
+Epoch width, ways, MSHRs and wave slots can be overridden on `al1_top` for tests.
 
 ## Building and testing
 
