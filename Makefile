@@ -244,7 +244,8 @@ gates: gates-reset
 check-flow:
 	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set, so the ORFS flow cannot run" >&2; exit 1; }
 
-# Every row of dv/mutants.tsv runs against its test in a copy of the repository under build/.
+# Every row of dv/mutants.tsv and dv/planted_faults.tsv runs against its test in a copy of the
+# repository under build/.
 # One testbench per kind is built with all of its faults, each one selected by +mutant=<id>.
 mutants:
 	@MUTANT_DIR=$(abspath $(BUILD_DIR)/mutants) JOBS=$(JOBS) SEED=$(SEED) TEST_TIMEOUT=$(TEST_TIMEOUT) \

@@ -11,6 +11,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants.tsv"
+PLANTED = ROOT / "dv" / "planted_faults.tsv"
 WAIVED = ROOT / "dv" / "mutants_waived.txt"
 PROOFS = ROOT / "dv" / "eqy"
 KNOWN = ROOT / "dv" / "known_failing.txt"
@@ -29,6 +30,7 @@ BUILD_LIMIT = int(os.environ.get("BUILD_TIMEOUT", "3600"))
 PROOF_LIMIT = int(os.environ.get("PROOF_TIMEOUT", "900"))
 SEED = os.environ.get("SEED", "1")
 SELECT = "al1_mutant_pkg::active"
+PLANTED_BASE = 1000
 PARALLEL_BUILDS = max(1, int(os.environ.get("MUTANT_BUILDS", "2")))
 
 UNITS = {
@@ -77,12 +79,13 @@ SKIPPED = re.compile(r"^\s*(logic|localparam|parameter|input|output|typedef|impo
 OPEN = "([{"
 CLOSE = ")]}"
 
-MUTANT_PACKAGE = """package al1_mutant_pkg;
+MUTANT_PACKAGE = f"""package al1_mutant_pkg;
 
   function automatic int unsigned selected();
     int unsigned id;
-    if (!$value$plusargs("mutant=M%d", id)) id = 0;
-    return id;
+    if ($value$plusargs("mutant=M%d", id)) return id;
+    if ($value$plusargs("mutant=P%d", id)) return {PLANTED_BASE} + id;
+    return 0;
   endfunction
 
   int unsigned active = selected();
@@ -164,16 +167,16 @@ def shuf(items, count):
     return [items[int(index)] for index in picked]
 
 
-def read_table():
-    if not TABLE.exists():
+def read_table(table=TABLE):
+    if not table.exists():
         return []
     rows = []
-    for text in TABLE.read_text().splitlines():
+    for text in table.read_text().splitlines():
         if text.startswith("#") or not text.strip():
             continue
         fields = text.split("\t")
         if len(fields) != len(COLUMNS):
-            fail(f"{TABLE}: row with {len(fields)} fields: {text}")
+            fail(f"{table}: row with {len(fields)} fields: {text}")
         if fields[0] != "id":
             rows.append(dict(zip(COLUMNS, fields)))
     return rows
@@ -214,7 +217,7 @@ def draw(count):
     if gone:
         fail(f"rows {', '.join(gone)} no longer match the RTL; remove them before drawing")
     control_rows = sum(is_control(row, located[row["id"]]) for row in rows)
-    taken = {(row["file"], row["old"]) for row in rows}
+    taken = {(row["file"], row["old"]) for row in rows + read_table(PLANTED)}
     pools = {True: [], False: []}
     for path in unit_files():
         relative = str(path.relative_to(ROOT))
@@ -248,7 +251,11 @@ def draw(count):
 
 
 def check(renumber):
-    rows = read_table()
+    return all([check_table(table, renumber) for table in (TABLE, PLANTED)])
+
+
+def check_table(table, renumber):
+    rows = read_table(table)
     located = locate_all(rows)
     good = True
     for row in rows:
@@ -259,13 +266,13 @@ def check(renumber):
         elif index + 1 != int(row["line"]):
             print(f"{row['id']}  {row['file']}:{row['line']}  found at line {index + 1}")
     if renumber:
-        lines = TABLE.read_text().splitlines(keepends=True)
+        lines = table.read_text().splitlines(keepends=True)
         for position, text in enumerate(lines):
             fields = text.rstrip("\n").split("\t")
             if len(fields) == len(COLUMNS) and located.get(fields[0]) is not None:
                 fields[2] = str(located[fields[0]] + 1)
                 lines[position] = "\t".join(fields) + "\n"
-        TABLE.write_text("".join(lines))
+        table.write_text("".join(lines))
     return good
 
 
@@ -465,7 +472,7 @@ def prove(row, index):
 
 def run(ids):
     started = time.monotonic()
-    rows = read_table()
+    rows = read_table() + read_table(PLANTED)
     if not rows:
         fail(f"{TABLE} holds no mutants")
     if ids:
@@ -498,7 +505,7 @@ def run(ids):
     for kind, members in kinds.items():
         runtime[kind] = []
         for row in members:
-            number = int(row["id"][1:])
+            number = int(row["id"][1:]) + (PLANTED_BASE if row["id"].startswith("P") else 0)
             text = runtime_text(code_of(row["old"]), code_of(row["new"]), number)
             if text is None:
                 fallback.append(row)
@@ -585,7 +592,7 @@ def run(ids):
 
     baseline_good = True
     for label, result in results.items():
-        if not re.fullmatch(r"M\d+", label):
+        if not re.fullmatch(r"[MP]\d+", label):
             print(f"{'PASS' if result == 'passed' else 'FAIL'} {label} without a fault ({result})")
             baseline_good = baseline_good and result == "passed"
     for row in rows:
@@ -644,8 +651,8 @@ def prove_all():
 USAGE = """usage:
   mutants.py draw N        append N rows to dv/mutants.tsv, keeping half of the table in control logic
   mutants.py check         report rows whose old text has moved or is gone
-  mutants.py renumber      write the current line of every row into dv/mutants.tsv
-  mutants.py run [ID...]   run every row (or the given ones) against its test
+  mutants.py renumber      write the current line of every row into its table
+  mutants.py run [ID...]   run every row of both tables (or the given ones) against its test
   mutants.py prove         run the equivalence proof of every row in dv/eqy"""
 
 
