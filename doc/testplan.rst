@@ -631,6 +631,47 @@ with the error flag in its wave's order and reported it on the wave's next relea
 interface specification requires. The test is listed as failing until the model records the owner
 of an atomic message whose words were taken by an earlier write.
 
+The faults below are deliberate test bugs, planted by hand in a copy of the RTL and never in the
+product, to show that the reference model catches a returning-atomic error that goes wrong. They
+are the rows of ``dv/planted_faults.tsv``, which ``make mutants`` runs as it does the drawn
+mutants, each against the test it names. Each fault was run at seed 1 on both builds against
+``amoerr_data``, ``amoerr_cut``, ``amoerr_overcredit``, ``atomic_ret_error`` and
+``cover_atomic_errors``. ``amoerr_mixed`` was run as well, but on the copy that holds the
+faults it also failed with none selected, on both builds, where the reference model found a
+returning atomic completing with the error flag before the L2 model had performed or failed it
+(cycle 7524 on the large build, 2948 on the small one). It therefore counts for no fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Row
+     - Fault
+     - Tests that failed
+   * - P1
+     - a response with the error flag is presented on the wave of the other parity
+       (``al1_ret_path``)
+     - all five, on the model's response checks
+   * - P2
+     - the fill of a returning atomic drops the error flag of its response (``al1_tag_pipe``)
+     - all five, on the model's check that a failed atomic returns with the error flag
+   * - P3
+     - the acknowledgement that the last beat of a returning atomic's response gives the write
+       tracking loses the error, so the wave's next release completes without it
+       (``al1_rsp_buf``)
+     - all but ``amoerr_cut``, on the model's release check. A cut-off response gives its
+       acknowledgement on another path, which the fault leaves intact.
+   * - P4
+     - the return slot of a returning atomic is read from the tag table entry of the neighbouring
+       tag (``al1_atomic``)
+     - all five. The model's check of the old value failed in ``amoerr_overcredit``. In the
+       others an assertion of the return path failed first, as the slot of an idle tag is out of
+       range, free or already written (``WriteAddrInRange`` of the slot RAM on the large build,
+       ``SlotWriteInRange`` on the small one, ``SlotWriteOwned`` in ``atomic_ret_error``).
+
+In ``make mutants`` at seed 1, a check of the reference model killed each of the four rows in the
+test that the row names.
+
 Event counter wrap
 ------------------
 
