@@ -212,7 +212,7 @@ GATES_KNOWN ?= $(GATES_KNOWN_$(PNR_UNIT))
 GATES_PAYLOAD_al1_epoch_mgr := acq_cpl_o
 GATES_PAYLOAD_al1_mshr := a_fill_line_o err_line_o c_fill_epoch_o c_fill_slot_o c_push_o
 GATES_PAYLOAD_al1_tag_pipe := a_fill_index_o a_ret_wave_o a_ret_lanes_o a_rel_wave_o c_data_o
-GATES_PAYLOAD_al1_data_banks := d_rsp_line_o e_slot_o e_slot_data_o e_amo_mask_o e_amo_data_o
+GATES_PAYLOAD_al1_data_banks := d_rsp_line_o e_slot_o e_slot_data_o w_amo_mask_o w_amo_data_o
 GATES_PAYLOAD_al1_ret_path := rsp_o
 GATES_PAYLOAD_al1_link := wd_index_o wd_src_o wd_done_index_o sent_tag_o sent_entry_o fill_o \
   d_rsp_data_o link_req_o link_wd_data_o link_wd_mask_o link_wd_last_o

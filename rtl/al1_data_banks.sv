@@ -25,11 +25,11 @@ module al1_data_banks
     output line_data_t e_slot_data_o,
     output logic       e_slot_error_o,
 
-    // in-place atomic result at E, written through by the store path
-    output logic       e_amo_valid_o,
-    output logic       e_amo_last_o,
-    output byte_mask_t e_amo_mask_o,
-    output line_data_t e_amo_data_o
+    // in-place atomic result at W, written through by the store path
+    output logic       w_amo_valid_o,
+    output logic       w_amo_last_o,
+    output byte_mask_t w_amo_mask_o,
+    output line_data_t w_amo_data_o
 );
 
   localparam int unsigned LineBeats = LineSlices / Banks;
@@ -91,6 +91,10 @@ module al1_data_banks
 
   // W stage
   logic w_valid_q;
+  logic w_amo_q;
+  logic w_last_q;
+  beat_t w_beat_q;
+  beat_mask_t w_mask_q;
   bank_addr_t w_addr_q;
   beat_data_t w_data_q;
 
@@ -213,11 +217,6 @@ module al1_data_banks
     if (e_kind_q == DOP_AMO) e_merged = e_amo_result;
   end
 
-  assign e_amo_valid_o = e_valid_q && e_kind_q == DOP_AMO;
-  assign e_amo_last_o = e_last;
-  assign e_amo_mask_o = byte_mask_t'(e_mask_q) << (e_beat_q * BeatBytes);
-  assign e_amo_data_o = line_data_t'(e_amo_result) << (e_beat_q * BeatBits);
-
   assign e_slot_valid_o = e_valid_q && e_last &&
       (e_kind_q inside {DOP_READ, DOP_FILL, DOP_ERROR} || (e_kind_q == DOP_AMO && e_return_q));
   assign e_slot_o = e_slot_q;
@@ -242,8 +241,10 @@ module al1_data_banks
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       w_valid_q <= 1'b0;
+      w_amo_q   <= 1'b0;
     end else begin
       w_valid_q <= e_valid_q && e_kind_q inside {DOP_RMW, DOP_AMO};
+      w_amo_q   <= e_valid_q && e_kind_q == DOP_AMO;
     end
   end
 
@@ -251,8 +252,18 @@ module al1_data_banks
     if (e_valid_q && e_kind_q inside {DOP_RMW, DOP_AMO}) begin
       w_addr_q <= e_addr_q;
       w_data_q <= e_merged;
+      w_last_q <= e_last;
+      w_beat_q <= e_beat_q;
+      w_mask_q <= e_mask_q;
     end
   end
+
+  // The in-place result leaves from the W registers, because the ALU behind the bank read
+  // leaves no time for the wires to the store path in the E cycle.
+  assign w_amo_valid_o = w_amo_q;
+  assign w_amo_last_o = w_last_q;
+  assign w_amo_mask_o = byte_mask_t'(w_mask_q) << (w_beat_q * BeatBytes);
+  assign w_amo_data_o = line_data_t'(w_data_q) << (w_beat_q * BeatBits);
 
   // bank slices
   assign bank_ce = d_read || d_fill_write || w_valid_q;

@@ -73,11 +73,11 @@ module al1_store_path
     input logic [Waves-1:0] cmb_sent_waves_i,
     input logic [Waves-1:0] cmb_sent_phases_i,
 
-    // in-place atomic result, written through at E
-    input logic       e_amo_valid_i,
-    input logic       e_amo_last_i,
-    input byte_mask_t e_amo_mask_i,
-    input line_data_t e_amo_data_i,
+    // in-place atomic result, written through at W
+    input logic       w_amo_valid_i,
+    input logic       w_amo_last_i,
+    input byte_mask_t w_amo_mask_i,
+    input line_data_t w_amo_data_i,
 
     input ctrl_t ctrl_i,
 
@@ -332,6 +332,7 @@ module al1_store_path
   logic                 through_full;
   logic                 through_empty;
   logic [          2:0] through_count_unused;
+  logic                 through_done;
 
   // entry payload
   always_ff @(posedge clk_i) begin
@@ -356,45 +357,42 @@ module al1_store_path
   line_data_t                                data_line;
   byte_mask_t                                data_mask;
   logic       [LinkBeats-1:0]                data_beat_write;
-  logic       [LinkBeats-1:0]                data_beat_whole;
+  logic       [LinkBeats-1:0]                result_beat_write;
   logic       [LinkBeats-1:0]                beat_read;
   logic       [LinkBeats-1:0][ LinkBits-1:0] beat_data;
   logic       [    BeatW-1:0]                read_beat_q;
 
-  // write stage
+  // store write stage
   logic       [LinkBeats-1:0]                stage_write_q;
-  logic       [LinkBeats-1:0]                stage_whole_q;
   logic       [   EntryW-1:0]                stage_row_q;
   logic       [LinkBeats-1:0][ LinkBits-1:0] stage_line_q;
   logic       [LinkBeats-1:0][LinkBytes-1:0] stage_mask_q;
-  logic                                      stage_conflict;
 
-  // An opening store writes the whole line, with zeros in the bytes it does not carry. A store
-  // at C and an in-place result at E never meet, because both take the same bank slots at A,
-  // so one write stage is enough. Row and mask are chosen from the line lookup alone, because
-  // the in-place test at C is late and should reach only the write enables.
+  // ram write port
+  logic       [LinkBeats-1:0]                port_write;
+  logic       [   EntryW-1:0]                port_row;
+  logic       [LinkBeats-1:0][ LinkBits-1:0] port_line;
+  logic       [LinkBeats-1:0][LinkBytes-1:0] port_mask;
+
+  // An opening store writes the whole line, with zeros in the bytes it does not carry. Row and
+  // mask are chosen from the line lookup alone, because the in-place test at C is late and
+  // should reach only the write enables.
   always_comb begin
-    data_write = store_open || (store_merge && c_store) || e_amo_valid_i;
-    if (e_amo_valid_i) begin
-      data_row  = through_head;
-      data_line = e_amo_data_i;
-      data_mask = e_amo_mask_i;
-    end else begin
-      data_row = hit_open ? hit_slot : free_slot;
-      for (int unsigned b = 0; b < LineBytes; b++) begin
-        data_line[8*b+:8] = c_op_i.mask[b] ? c_data_i[8*b+:8] : 8'h00;
-      end
-      data_mask = hit_open ? c_op_i.mask : '1;
+    data_write = store_open || (store_merge && c_store);
+    data_row   = hit_open ? hit_slot : free_slot;
+    for (int unsigned b = 0; b < LineBytes; b++) begin
+      data_line[8*b+:8] = c_op_i.mask[b] ? c_data_i[8*b+:8] : 8'h00;
     end
+    data_mask = hit_open ? c_op_i.mask : '1;
 
     for (int unsigned k = 0; k < LinkBeats; k++) begin
-      data_beat_write[k] = data_write && |data_mask[k*LinkBytes+:LinkBytes];
-      data_beat_whole[k] = &data_mask[k*LinkBytes+:LinkBytes];
+      data_beat_write[k]   = data_write && |data_mask[k*LinkBytes+:LinkBytes];
+      result_beat_write[k] = w_amo_valid_i && |w_amo_mask_i[k*LinkBytes+:LinkBytes];
     end
   end
 
-  // Every write is registered and reaches the macros a cycle later, because the store's write
-  // enable is decided from the in-place test at C and the macros need their write pins early.
+  // A store write is registered and reaches the macros a cycle later, because its write enable
+  // is decided from the in-place test at C and the macros need their write pins early.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_write_q <= '0;
@@ -405,10 +403,25 @@ module al1_store_path
 
   // payload loaded every cycle, so that no enable fans out from the late write decision
   always_ff @(posedge clk_i) begin
-    stage_whole_q <= data_beat_whole;
-    stage_row_q   <= data_row;
-    stage_line_q  <= data_line;
-    stage_mask_q  <= data_mask;
+    stage_row_q  <= data_row;
+    stage_line_q <= data_line;
+    stage_mask_q <= data_mask;
+  end
+
+  // The in-place result comes from the data banks' W registers and goes straight to the port.
+  // The stage is empty then, because a store at C in the atomic's E cycle is held at A by the
+  // bank slots, and a store at C in the W cycle reaches the port a cycle after the result.
+  always_comb begin
+    port_write = stage_write_q | result_beat_write;
+    if (w_amo_valid_i) begin
+      port_row  = through_head;
+      port_line = w_amo_data_i;
+      port_mask = w_amo_mask_i;
+    end else begin
+      port_row  = stage_row_q;
+      port_line = stage_line_q;
+      port_mask = stage_mask_q;
+    end
   end
 
   // Macros even where the wrapper would keep the beat in flops, because the lines in flops
@@ -426,14 +439,14 @@ module al1_store_path
         .re_i   (beat_read[k]),
         .raddr_i(wd_index_i[EntryW-1:0]),
         .rdata_o(beat_data[k]),
-        .we_i   (stage_write_q[k]),
-        .waddr_i(stage_row_q),
-        .wdata_i(stage_line_q[k]),
-        .wmask_i(stage_mask_q[k])
+        .we_i   (port_write[k]),
+        .waddr_i(port_row),
+        .wdata_i(port_line[k]),
+        .wmask_i(port_mask[k])
     );
   end
 
-  // entries written through by in-place atomics wait for their E result
+  // entries written through by in-place atomics wait for their result
 
   assign through_slot = store_open ? free_slot : hit_slot;
 
@@ -446,30 +459,28 @@ module al1_store_path
       .push_i (c_through),
       .data_i (through_slot),
       .full_o (through_full),
-      .pop_i  (e_amo_valid_i && e_amo_last_i),
+      .pop_i  (through_done),
       .data_o (through_head),
       .empty_o(through_empty),
       .count_o(through_count_unused)
   );
 
+  assign through_done = w_amo_valid_i && w_amo_last_i;
+
+  // The bit clears in the cycle the last result beat is written, so the channel reads the row
+  // from the next cycle on, and a second in-place atomic at C in that cycle sets it again.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= '0;
     end else begin
       for (int unsigned i = 0; i < WcEntries; i++) begin
-        if (e_amo_valid_i && e_amo_last_i && through_head == EntryW'(i)) pending_q[i] <= 1'b0;
+        if (through_done && through_head == EntryW'(i)) pending_q[i] <= 1'b0;
         if (c_through && through_slot == EntryW'(i)) pending_q[i] <= 1'b1;
       end
     end
   end
 
-  // A beat is not read while the write stage writes part of it in the same row, because the
-  // macro scrambles that read and its old bytes cannot be recovered. Only an in-place result
-  // for an entry already pushed can be there, so the channel waits a cycle at most.
-  assign stage_conflict = stage_write_q[wd_beat_i[BeatW-1:0]] &&
-      !stage_whole_q[wd_beat_i[BeatW-1:0]] && stage_row_q == wd_index_i[EntryW-1:0];
-
-  assign wd_pending_o = pending_q[wd_index_i[EntryW-1:0]] || stage_conflict;
+  assign wd_pending_o = pending_q[wd_index_i[EntryW-1:0]];
 
   // write data by link beat, the mask at once and the data from the ram a cycle later
   always_comb begin
@@ -482,8 +493,8 @@ module al1_store_path
     if (wd_take_i) read_beat_q <= wd_beat_i[BeatW-1:0];
   end
 
-  // A writer never meets a read of its row in the read's cycle (ReadOfWrittenRow), so the
-  // RAM output is the newest data once the write stage has been waited out.
+  // A read never meets a write of its row in the read's cycle, so the RAM output is the newest
+  // data.
   assign wd_data_o = beat_data[read_beat_q];
 
   assign phase_o = phase;
@@ -617,14 +628,20 @@ module al1_store_path
   `AL1_ASSERT_NEVER(TakeWithoutAvail, a_take_i && !avail_o)
   `AL1_ASSERT_NEVER(StoreWithoutReserve, (c_store || c_local) && reserved_q == '0)
   `AL1_ASSERT_NEVER(ThroughOverflow, c_through && through_full)
-  `AL1_ASSERT_NEVER(ThroughUnderflow, e_amo_valid_i && through_empty)
-  `AL1_ASSERT_NEVER(ThroughPendingTwice, c_through && pending_q[through_slot])
+  `AL1_ASSERT_NEVER(ThroughUnderflow, w_amo_valid_i && through_empty)
+  `AL1_ASSERT_NEVER(
+      ThroughPendingTwice,
+      c_through && pending_q[through_slot] && !(through_done && through_head == through_slot))
   `AL1_ASSERT_NEVER(WdDoneWhilePending, wd_done_i && pending_q[wd_done_index_i[EntryW-1:0]])
   `AL1_ASSERT_NEVER(DrainUnderflow, c_drain && drains_q == '0)
   `AL1_ASSERT_NEVER(DrainsOverflow, int_ready_i && int_kind == INT_DRAIN && drains_q == '1)
   `AL1_ASSERT_NEVER(ReadyWithoutValid, int_ready_i && !int_valid_o)
-  `AL1_ASSERT_NEVER(StoreMeetsAmoResult, (store_open || (store_merge && c_store)) && e_amo_valid_i)
+  `AL1_ASSERT_NEVER(StoreMeetsAmoResult, |stage_write_q && w_amo_valid_i)
   `AL1_ASSERT_NEVER(ReadOfWrittenRow, wd_take_i && data_write && data_row == wd_index_i[EntryW-1:0])
+  `AL1_ASSERT_NEVER(ReadOfStagedRow,
+                    wd_take_i && |stage_write_q && stage_row_q == wd_index_i[EntryW-1:0])
+  `AL1_ASSERT_NEVER(ReadOfResultRow,
+                    wd_take_i && w_amo_valid_i && through_head == wd_index_i[EntryW-1:0])
   `AL1_ASSERT(
       TakeOnPushed,
       wd_take_i |-> 32'(wd_index_i) < WcEntries && state_q[wd_index_i[EntryW-1:0]] == WC_PUSHED && !pending_q[wd_index_i[EntryW-1:0]])
@@ -633,7 +650,6 @@ module al1_store_path
   `AL1_ASSERT(
       SentWriteOnPushed,
       sent_valid_i && sent_entry_i.kind == LINK_WRITE && sent_entry_i.data_src == DATA_WC |-> 32'(sent_entry_i.index) < WcEntries && state_q[sent_entry_i.index[EntryW-1:0]] == WC_PUSHED)
-  `AL1_ASSERT_NEVER(TakeMeetsPartialWrite, wd_take_i && stage_conflict)
   `AL1_ASSERT_KNOWN(PushValidKnown, c_push_valid_o)
   `AL1_ASSERT_KNOWN(IntValidKnown, int_valid_o)
   `AL1_ASSERT_INIT(EntriesInRange, WcEntries >= 2 && WcEntries <= 32)
@@ -646,8 +662,10 @@ module al1_store_path
   logic       [LinkBits-1:0] expected_q;
   logic                      expected_valid_q;
 
+  // result first, because a store at C in the result's cycle is younger
   always_ff @(posedge clk_i) begin
     for (int unsigned b = 0; b < LineBytes; b++) begin
+      if (w_amo_valid_i && w_amo_mask_i[b]) shadow_q[through_head][8*b+:8] <= w_amo_data_i[8*b+:8];
       if (data_write && data_mask[b]) shadow_q[data_row][8*b+:8] <= data_line[8*b+:8];
     end
   end
@@ -655,6 +673,9 @@ module al1_store_path
   always_comb begin
     shadow_next = shadow_q[wd_index_i[EntryW-1:0]];
     for (int unsigned b = 0; b < LineBytes; b++) begin
+      if (w_amo_valid_i && w_amo_mask_i[b] && through_head == wd_index_i[EntryW-1:0]) begin
+        shadow_next[8*b+:8] = w_amo_data_i[8*b+:8];
+      end
       if (data_write && data_mask[b] && data_row == wd_index_i[EntryW-1:0]) begin
         shadow_next[8*b+:8] = data_line[8*b+:8];
       end

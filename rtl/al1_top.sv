@@ -173,10 +173,10 @@ module al1_top
   ret_idx_t e_slot;
   line_data_t e_slot_data;
   logic e_slot_error;
-  logic e_amo_valid;
-  logic e_amo_last;
-  byte_mask_t e_amo_mask;
-  line_data_t e_amo_data;
+  logic w_amo_valid;
+  logic w_amo_last;
+  byte_mask_t w_amo_mask;
+  line_data_t w_amo_data;
 
   // write data and tag events
   logic [LinkIdxW-1:0] wd_index;
@@ -362,10 +362,10 @@ module al1_top
     .e_slot_o(e_slot),
     .e_slot_data_o(e_slot_data),
     .e_slot_error_o(e_slot_error),
-    .e_amo_valid_o(e_amo_valid),
-    .e_amo_last_o(e_amo_last),
-    .e_amo_mask_o(e_amo_mask),
-    .e_amo_data_o(e_amo_data)
+    .w_amo_valid_o(w_amo_valid),
+    .w_amo_last_o(w_amo_last),
+    .w_amo_mask_o(w_amo_mask),
+    .w_amo_data_o(w_amo_data)
   );
 
   al1_ret_path #(
@@ -443,10 +443,10 @@ module al1_top
     .inval_free_index_o(inval_free_index),
     .cmb_sent_waves_i(cmb_sent_waves),
     .cmb_sent_phases_i(cmb_sent_phases),
-    .e_amo_valid_i(e_amo_valid),
-    .e_amo_last_i(e_amo_last),
-    .e_amo_mask_i(e_amo_mask),
-    .e_amo_data_i(e_amo_data),
+    .w_amo_valid_i(w_amo_valid),
+    .w_amo_last_i(w_amo_last),
+    .w_amo_mask_i(w_amo_mask),
+    .w_amo_data_i(w_amo_data),
     .ctrl_i(ctrl),
     .rel_cpl_valid_o,
     .rel_cpl_ready_i,

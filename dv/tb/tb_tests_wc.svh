@@ -10,14 +10,15 @@ always @(posedge clk) begin
   if (rst_n && u_l2.awaiting_data.size() != 0 && u_l2.l1_wd_credits == 0) wc_wd_starved++;
 end
 
-// cycles in which nothing but a partial write of the same beat in the write stage keeps the
-// write-data channel from a write-combining beat
+// cycles in which the write-data channel, with a credit, waits for a write-combining entry whose
+// in-place result is written in that cycle
 longint wc_stage_holds = 0;
 
 always @(posedge clk) begin
-  if (rst_n && u_dut.u_store_path.stage_conflict && !u_dut.u_link.wd_empty &&
+  if (rst_n && u_dut.u_store_path.through_done && !u_dut.u_link.wd_empty &&
       u_dut.u_link.wd_credits_q != 0 && u_dut.u_link.wd_head_src == DATA_WC &&
-      !u_dut.u_store_path.pending_q[u_dut.u_store_path.stage_row_q]) begin
+      32'(u_dut.u_store_path.through_head) == 32'(u_dut.u_link.wd_head) &&
+      !u_dut.u_link.wd_send) begin
     wc_stage_holds++;
   end
 end
@@ -728,9 +729,9 @@ task automatic wc_test_stage_race();
     wait_quiet();
     wc_settle();
   end
-  $display("%0d cycles in which a beat waited for the write stage", wc_stage_holds - holds);
+  $display("%0d cycles in which a beat waited for the write of its result", wc_stage_holds - holds);
   if (Large && wc_stage_holds == holds) begin
-    u_ref.fail("no write-combining beat met a partial write of its row in the write stage");
+    u_ref.fail("no write-combining beat waited for the write of its in-place result");
   end
   drain_all();
 endtask
