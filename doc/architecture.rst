@@ -160,9 +160,11 @@ Main pipeline
      - Data bank read for a hit or a store, or fill write from the response buffer. One cycle in
        the large build, two in the small build.
    * - E
-     - Merge store bytes into the line read at D, write the return data slot.
+     - Merge store bytes into the line read at D or compute the in-place atomic result, write the
+       return data slot.
    * - W
-     - Write the merged store line back to the bank.
+     - Write the merged store line or the atomic result back to the bank, and pass the result from
+       the W registers to the store path.
 
 Admission
 ~~~~~~~~~
@@ -465,21 +467,23 @@ write port.
      - C
      - the store's bytes
    * - in-place atomic result
-     - E
+     - W
      - the result's bytes, into the entry at the head of the write-through queue
 
-A store at C and an in-place result at E never fall in the same cycle. The result's E cycles
-begin two cycles after its C, and a store reaching C in one of them would have been admitted at A
-while the atomic held the bank slots that the store needs, so stage A holds it back. The store
-path asserts that the two writes never meet.
+A store's write is captured in a write stage of flops (row, byte mask, line data and a write
+enable per link beat) and is written into the RAMs from there in the next cycle, because its
+write enable depends on the in-place decision at C, which comes too late for the macros' write
+pins. The row and mask are chosen from the line lookup and loaded every cycle, so that decision
+reaches only the write enables. A beat RAM is enabled only when the write has bytes in its beat.
 
-Each write is captured in a write stage of flops (row, byte mask, line data and a write enable per
-link beat) and is written into the RAMs from there in the next cycle, so nothing but flops drives
-the macros' write pins. The row and mask are chosen from the line lookup and loaded every cycle,
-so the in-place decision at C reaches only the write enables. A beat RAM is enabled only when the
-write has bytes in its beat. The write stage holds one write, which is enough because at most one
-writer is active per cycle. Writes to one row keep their order, because each reaches the RAMs one
-cycle after its writer.
+The in-place result leaves the data banks from their W registers and is written into the RAMs
+in the same cycle, past the write stage. The two paths never meet at the write port. The write
+stage in a result's W cycle would hold a store that reached C in the atomic's E cycle, and such
+a store would have been admitted at A while the atomic held the bank slots it needs, so stage A
+holds it back. A store that reaches C in the result's W cycle is written a cycle later, so the RAMs keep the
+pipe order where the two write the same bytes. The store
+path asserts that the write stage is empty whenever a result is written
+(``StoreMeetsAmoResult``).
 
 .. list-table::
    :header-rows: 1
@@ -489,8 +493,6 @@ cycle after its writer.
      - Contents
    * - ``stage_write_q``
      - write enable of each beat RAM, reset to zero
-   * - ``stage_whole_q``
-     - each beat's bytes are all written
    * - ``stage_row_q``
      - entry written
    * - ``stage_mask_q``
@@ -498,25 +500,26 @@ cycle after its writer.
    * - ``stage_line_q``
      - line data
 
-The write-data channel reads one beat of a pushed entry per cycle, and the RAM returns it in the
-next cycle. A read never meets a writer of its row in the same cycle, because stores and
-in-place atomics at C write only open entries, and an in-place result at E is written while its
-entry is still pending (the assertion ``ReadOfWrittenRow`` checks this). When the write stage
-writes the whole beat of the row in the cycle of the read, the wrapper returns the write data
-without reading the macro.
+An entry written through by an in-place atomic is data-pending from the atomic's C until the
+cycle in which its last result beat is written, and the store path reports it as pending to the
+write-data channel (``wd_pending_o``). Its slot is queued at C in a four-entry write-through
+queue, whose head names the entry of each result, and the bit clears as the last result beat
+leaves the queue. A pending entry may be closed by a release, a timeout or a full buffer, and it
+may be pushed, but its data are not read before the bit clears. A second in-place atomic of the
+same entry can reach C in the cycle in which the first result is written, and it sets the bit
+again. Reset clears the queue, the bits and the W registers of the data banks together.
 
-The macro leaves a read undefined when the same row is written in that cycle, so the old bytes
-of a partly written beat cannot be recovered. The store path therefore reports the entry as
-pending (``wd_pending_o``) for that cycle, and the channel takes the beat one cycle later. Only
-an in-place result for an entry that has already been pushed can reach the write stage while
-the channel reads that entry, because stores write only open entries. The channel then loses
-one cycle, and the streaming and hot-counter rates do not depend on it. The entry's data-pending
-bit is kept as before and still clears at the result's last E cycle.
+The write-data channel reads one beat of a pushed entry per cycle, and the RAM returns it in the
+next cycle. A read never meets a write of its row in the same cycle, because stores and
+in-place atomics at C write only open entries, the write stage empties before such an entry can
+be read, and an in-place result is written while its entry is still pending. The store
+path asserts each of the three (``ReadOfWrittenRow``, ``ReadOfStagedRow`` and
+``ReadOfResultRow``). The channel therefore takes the first beat of an entry whose result is
+written in the W cycle one cycle later at the earliest.
 
 In simulation the store path keeps a copy of the entry data in plain registers, written by the
-same writers in the writer's cycle, and asserts that every beat read returns that copy's bytes
-(``ReadSeesNewestBytes``). It also asserts that a read never meets a partial write of its beat
-in the write stage, and that a store and an in-place result never write in one cycle.
+same writers in the writer's cycle with the result ahead of a store in the same cycle, and
+asserts that every beat read returns that copy's bytes (``ReadSeesNewestBytes``).
 
 Phases and counters
 ~~~~~~~~~~~~~~~~~~~

@@ -19,7 +19,7 @@ An atomic takes one of three paths, decided at stage C:
    * - Workgroup scope, line resident and fresh for the wave
      - In-place ALU in the data banks. The old line is read at D, the result is computed at E and
        written back at W. The old value goes to the return slot if asked. The result is written
-       through as a store into the write-combining buffer.
+       through at W as a store into the write-combining buffer.
    * - No-return, device or system scope, or workgroup scope that misses
      - Reduction. Merged into the combining buffer and sent to L2 as one ``LINK_REDUCE`` message
        per entry.
@@ -149,7 +149,7 @@ merge, so merges into one entry are accepted at one per cycle. An entry is data-
 operation for it is at D or E. A data-pending entry may be closed and pushed. The link reads an
 entry's data only when it sends the write data and holds the first beat while the entry is
 data-pending. A write-combining entry written through by an in-place atomic is data-pending from
-the atomic's C until its E result has been written, and the link waits for it in the same way.
+the atomic's C until its result has been written at W, and the link waits for it in the same way.
 
 Returning atomics
 -----------------

@@ -44,7 +44,8 @@ otherwise.
      - A workgroup atomic hit joins a write-combining entry, a release pushes the entry at once,
        and the link reads it before the ALU result is written.
      - serious
-     - Data-pending bit on buffer entries from C to E. No send while it is set.
+     - Data-pending bit on buffer entries from C until the result is written (E in the combining
+       buffer, W for a write-combining entry). No send while it is set.
      - ``atomic_dr4_release`` on both builds with an idle link, ``atomic_random``
    * - DR-5
      - A system release sends its message while its wave's writes still wait in the buffer. A
