@@ -521,9 +521,8 @@ The L2 model can return write-data credits on a delay of its own for them.
        follow 12 cycles before to 3 cycles after the 24-cycle ``WC_TIMEOUT``, zero to two cycles
        apart, in 48 rounds. The atomic can then merge in the cycle its entry times out, and a
        drain admitted for the released entry pushes the older entry, so the write-data channel
-       asks for its first beat while the result is in the write stage. On the large build at
-       least one beat must wait for the write stage. The small build writes the first beats
-       of a result one cycle earlier, so no beat waits there, and only the data are checked.
+       asks for its first beat in the cycle in which the result is written. On both builds at
+       least one beat must wait for that write.
 
 All five passed at seed 1 on both builds, each in 8 to 17 s on the large build and 5 to 10 s on
 the small one. With the entry data in register-file macros behind the write stage, all six passed
@@ -556,9 +555,27 @@ than on a check of the testbench, the assertion is named.
      - all five, on ``WdDoneOnPushed`` in ``wc_inplace`` and ``SentWriteOnPushed`` in
        ``wc_wd_backpressure``
 
-A fault that never marks an entry written through by an in-place atomic as data-pending passed
-all five tests on the large build. It may be equivalent at the ports in the present pipeline,
-which has not been analysed, and it has not been run on the small build.
+With the in-place result written from the W registers of the data banks, ``wc_stage_race``,
+``wc_inplace``, ``wc_merge``, ``wc_line_byte``, ``wc_wd_backpressure`` and ``wc_reset`` passed at
+seed 1 on both builds. In ``wc_stage_race`` a beat waited for the write of its result in 1 cycle
+on the large build and in 5 cycles on the small one.
+
+A fault that never marks an entry written through by an in-place atomic as data-pending was
+planted in a copy of that design, also as a deliberate test bug. It cannot send stale write data
+to the L2. The entry can be pushed no earlier than by the operation at C one cycle after the
+atomic, and its first beat is then taken two cycles later, in the cycle in which the last result
+beat is written. The RAM wrapper answers that read with the write data, which hold the result in
+the atomic's bytes and the line read from the bank elsewhere. That line agrees with every byte
+of the open entry, because a store to a resident line also updates the line, and a line that was
+not resident becomes so only through the fill of a later load miss, which pushes the entry at its
+C, since a store closes every open MSHR of its line. The beat therefore leaves one cycle
+earlier than in the design, with the same data, so the mark changes the timing at the link and
+is kept. On the small build at seed 1 the copy failed ``cover_dr4_pending``, ``wc_stage_race``
+and ``atomic_random`` on ``ReadOfResultRow`` and ``wc_inplace`` on the wrapper's
+``PartialWriteRead``, and passed the other four write-combining tests, ``atomic_dr4_release`` and
+``random_mix``. Run again with the simulator's error limit raised, so that they continue past
+the assertions, the four failing tests found no wrong data at the link, and in ``wc_stage_race`` no beat waited for the write of its result, which that test now
+requires on both builds.
 
 Returning-atomic error tests
 ----------------------------

@@ -730,7 +730,7 @@ task automatic wc_test_stage_race();
     wc_settle();
   end
   $display("%0d cycles in which a beat waited for the write of its result", wc_stage_holds - holds);
-  if (Large && wc_stage_holds == holds) begin
+  if (wc_stage_holds == holds) begin
     u_ref.fail("no write-combining beat waited for the write of its in-place result");
   end
   drain_all();
