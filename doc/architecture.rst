@@ -480,10 +480,9 @@ The in-place result leaves the data banks from their W registers and is written 
 in the same cycle, past the write stage. The two paths never meet at the write port. The write
 stage in a result's W cycle would hold a store that reached C in the atomic's E cycle, and such
 a store would have been admitted at A while the atomic held the bank slots it needs, so stage A
-holds it back. A store that reaches C in the result's W cycle is written a cycle later, so the RAMs keep the
-pipe order where the two write the same bytes. The store
-path asserts that the write stage is empty whenever a result is written
-(``StoreMeetsAmoResult``).
+holds it back. A store that reaches C in the result's W cycle is written a cycle later, so the
+RAMs keep the pipe order where the two write the same bytes. The store path asserts that the
+write stage is empty whenever a result is written (``StoreMeetsAmoResult``).
 
 .. list-table::
    :header-rows: 1
@@ -507,15 +506,15 @@ queue, whose head names the entry of each result, and the bit clears as the last
 leaves the queue. A pending entry may be closed by a release, a timeout or a full buffer, and it
 may be pushed, but its data are not read before the bit clears. A second in-place atomic of the
 same entry can reach C in the cycle in which the first result is written, and it sets the bit
-again. Reset clears the queue, the bits and the W registers of the data banks together.
+again. Reset clears the queue, the bits and the result valid of the data banks together.
 
 The write-data channel reads one beat of a pushed entry per cycle, and the RAM returns it in the
 next cycle. A read never meets a write of its row in the same cycle, because stores and
 in-place atomics at C write only open entries, the write stage empties before such an entry can
-be read, and an in-place result is written while its entry is still pending. The store
-path asserts each of the three (``ReadOfWrittenRow``, ``ReadOfStagedRow`` and
-``ReadOfResultRow``). The channel therefore takes the first beat of an entry whose result is
-written in the W cycle one cycle later at the earliest.
+be read, and an in-place result is written while its entry is still pending. The store path
+asserts each of the three (``ReadOfWrittenRow``, ``ReadOfStagedRow`` and ``ReadOfResultRow``).
+A written-through entry is therefore read no earlier than the cycle after its last result beat
+is written.
 
 In simulation the store path keeps a copy of the entry data in plain registers, written by the
 same writers in the writer's cycle with the result ahead of a store in the same cycle, and
