@@ -68,484 +68,110 @@ module al1_atomic
     output perf_event_t perf_o
 );
 
-  localparam int unsigned LinkBeats = LineBytes / LinkBytes;
   localparam int unsigned EntryW = CmbEntries > 1 ? $clog2(CmbEntries) : 1;
-  localparam int unsigned CountW = $clog2(CmbEntries + 1);
-  localparam int unsigned BeatW = LinkBeats > 1 ? $clog2(LinkBeats) : 1;
-  localparam int unsigned TagIdxW = WriteTags > 1 ? $clog2(WriteTags) : 1;
-  localparam int unsigned AgeW = 16;
-  localparam int unsigned InFlightW = 3;
 
-  typedef enum logic [1:0] {
-    CMB_FREE   = 2'd0,
-    CMB_OPEN   = 2'd1,
-    CMB_CLOSED = 2'd2,
-    CMB_PUSHED = 2'd3
-  } cmb_state_e;
+  logic                        acc_start;
+  logic       [    EntryW-1:0] acc_entry;
+  byte_mask_t                  acc_prior;
+  logic       [CmbEntries-1:0] acc_pending;
+  logic       [    EntryW-1:0] acc_read_index;
+  line_data_t                  acc_read_data;
+  logic                        acc_write_valid;
+  logic       [    EntryW-1:0] acc_write_index;
+  line_data_t                  acc_write_data;
 
-  // entries
-  cmb_state_e                  state_q             [CmbEntries];
-  cmb_state_e                  state_d             [CmbEntries];
-  line_addr_t                  line_q              [CmbEntries];
-  amo_e                        amo_q               [CmbEntries];
-  logic                        wide_q              [CmbEntries];
-  byte_mask_t                  bytes_q             [CmbEntries];
-  // packed, so synthesis keeps the entries as flops and does not infer a memory past the flow's
-  // 4,096-bit limit
-  line_data_t [CmbEntries-1:0] data_q;
-  logic       [     Waves-1:0] waves_q             [CmbEntries];
-  logic       [     Waves-1:0] phases_q            [CmbEntries];
-  ret_idx_t                    slot_q              [CmbEntries];
-  logic       [      AgeW-1:0] age_q               [CmbEntries];
-  logic       [CmbEntries-1:0] older_q             [CmbEntries];
-  logic       [    CountW-1:0] reserved_q;
-  logic       [ InFlightW-1:0] drains_q;
-  logic       [CmbEntries-1:0] match_q;
-  logic       [CmbEntries-1:0] amo_match_q;
-
-  // write-data staging
-  line_data_t                  stage_data_q;
-  byte_mask_t                  stage_bytes_q;
-  logic                        wd_first;
-
-  // returning atomics by write tag
-  line_addr_t                  tag_line_q          [ WriteTags];
-  ret_idx_t                    tag_slot_q          [ WriteTags];
-
-  // entry views
-  logic       [CmbEntries-1:0] is_free;
-  logic       [CmbEntries-1:0] is_open;
-  logic       [CmbEntries-1:0] is_closed;
-  logic       [CmbEntries-1:0] is_pushed;
-  logic       [CmbEntries-1:0] is_stale;
-  logic       [    CountW-1:0] free_count;
-  logic       [    CountW-1:0] free_count_q;
-  logic       [    CountW-1:0] closed_count;
-  logic       [    EntryW-1:0] free_slot;
-  logic       [    EntryW-1:0] oldest_open;
-  logic       [    EntryW-1:0] oldest_closed;
-  logic                        buffer_full;
-
-  // stage C decode
-  logic                        c_front;
-  logic                        c_legal;
-  logic                        c_atomic;
-  logic                        c_reduce;
-  logic                        c_remote;
-  logic                        c_other;
-  logic                        c_release;
-  logic                        c_relflip;
-  logic                        c_drain;
-  logic       [     Waves-1:0] wave_onehot;
-  logic       [CmbEntries-1:0] line_hit;
-  logic       [CmbEntries-1:0] entry_fits;
-  logic       [CmbEntries-1:0] fits_now;
-  logic       [    EntryW-1:0] hit_slot;
-  logic                        hit_any;
-  logic                        hit_fits;
-  logic                        merge;
-  logic                        open_new;
-  logic                        open_unless_inplace;
-  logic                        push_hit;
-  logic                        push_drain;
-  logic       [    EntryW-1:0] push_slot;
-  logic       [    EntryW-1:0] op_slot;
-  logic       [CmbEntries-1:0] close_wave;
-
-  // accumulate pipeline, D then E
-  logic                        d_valid_q;
-  logic       [    EntryW-1:0] d_entry_q;
-  amo_e                        d_amo_q;
-  logic                        d_wide_q;
-  byte_mask_t                  d_mask_q;
-  byte_mask_t                  d_prior_q;
-  line_data_t                  d_operand_q;
-  logic                        e_valid_q;
-  logic       [    EntryW-1:0] e_entry_q;
-  amo_e                        e_amo_q;
-  logic                        e_wide_q;
-  byte_mask_t                  e_mask_q;
-  byte_mask_t                  e_prior_q;
-  line_data_t                  e_operand_q;
-  line_data_t                  e_acc_q;
-  logic                        e_bypass_q;
-  line_data_t                  e_acc;
-  line_data_t                  e_result;
-  line_data_t                  result_q;
-
-  assign wd_first = wd_take_i && wd_beat_i == '0;
-
-  // entry views from flops
-  always_comb begin
-    free_count   = '0;
-    closed_count = '0;
-    for (int unsigned i = 0; i < CmbEntries; i++) begin
-      is_free[i]   = state_q[i] == CMB_FREE;
-      is_open[i]   = state_q[i] == CMB_OPEN;
-      is_closed[i] = state_q[i] == CMB_CLOSED;
-      is_pushed[i] = state_q[i] == CMB_PUSHED;
-      is_stale[i]  = is_closed[i] && age_q[i] > AgeW'(DrainPatience);
-      free_count += CountW'(is_free[i]);  // for the FreeCountStale check only
-      closed_count += CountW'(is_closed[i]);
-    end
-
-    free_slot = '0;
-    for (int i = CmbEntries - 1; i >= 0; i--) begin
-      if (is_free[i]) free_slot = EntryW'(i);
-    end
-
-    oldest_open   = '0;
-    oldest_closed = '0;
-    for (int unsigned i = 0; i < CmbEntries; i++) begin
-      if (is_open[i] && !(|(is_open & ~older_q[i] & ~(CmbEntries'(1) << i)))) begin
-        oldest_open = EntryW'(i);
-      end
-      if (is_closed[i] && !(|(is_closed & ~older_q[i] & ~(CmbEntries'(1) << i)))) begin
-        oldest_closed = EntryW'(i);
-      end
-    end
-  end
-
-  // The op at C gives its reservation back in this cycle, so a merge leaves room for the next
-  // atomic at once. Without it, merges into one entry stall while the other entries are pushed.
-  // The entry it may open is counted as if it did not run in place, because the in-place
-  // decision comes from the tag lookup at C and is too late for the arbiter at A. The free
-  // entries come from a register, because counting them from the entry states is too long a
-  // path in front of the arbiter.
-  assign avail_o = (CountW + 1)'(free_count_q) + (CountW + 1)'(c_atomic) >
-      (CountW + 1)'(reserved_q) + (CountW + 1)'(open_unless_inplace);
-
-  // Close the oldest open entry only while nothing else is on its way out, because a closed or
-  // pushed entry frees a place without giving up more combining.
-  assign buffer_full = free_count_q <= reserved_q && !(|is_closed) && !(|is_pushed) && |is_open;
-
-  // stage C decode
-  always_comb begin
-    c_front   = c_valid_i && c_op_i.src == SRC_FRONT;
-    c_legal   = c_front && !c_op_i.illegal;
-    c_atomic  = c_legal && c_op_i.op == OP_ATOMIC;
-    c_reduce  = c_atomic && !c_op_i.amo_return && !c_inplace_i;
-    c_remote  = c_atomic && c_op_i.amo_return && !c_inplace_i;
-    c_other   = c_legal && (c_op_i.op inside {OP_LOAD, OP_STORE} || (c_atomic && c_inplace_i));
-    c_release = c_legal && c_op_i.op == OP_RELEASE;
-    c_relflip = c_valid_i && c_op_i.src == SRC_RELFLIP;
-    c_drain   = c_valid_i && c_op_i.src == SRC_CMB_DRAIN;
-
-    for (int unsigned w = 0; w < Waves; w++) wave_onehot[w] = c_op_i.wave == wave_t'(w);
-
-    // the line's unpushed entry, at most one
-    line_hit = match_q & (is_open | is_closed);
-    hit_any  = |line_hit;
-    hit_slot = '0;
-    for (int unsigned i = 0; i < CmbEntries; i++) begin
-      if (line_hit[i]) hit_slot = EntryW'(i);
-    end
-    hit_fits = is_open[hit_slot] && amo_q[hit_slot] == c_op_i.amo &&
-        wide_q[hit_slot] == c_op_i.amo_wide;
-
-    merge = c_reduce && hit_any && hit_fits;
-    open_new = (c_reduce && !(hit_any && hit_fits)) || c_remote;
-    // from the entries at once rather than through hit_slot, which is the same for a one-hot hit
-    for (int unsigned i = 0; i < CmbEntries; i++) begin
-      entry_fits[i] = is_open[i] && amo_match_q[i];
-      fits_now[i]   = amo_q[i] == c_op_i.amo && wide_q[i] == c_op_i.amo_wide;  // checks only
-    end
-    open_unless_inplace = c_atomic && (c_op_i.amo_return || !(|(line_hit & entry_fits)));
-    push_hit = hit_any && (c_other || c_remote || (c_reduce && !hit_fits));
-    push_drain = c_drain && |is_closed;
-    push_slot = push_drain ? oldest_closed : hit_slot;
-    op_slot = merge ? hit_slot : free_slot;
-
-    c_join_o = open_new || (merge && !(|(waves_q[hit_slot] & wave_onehot)));
-
-    for (int unsigned i = 0; i < CmbEntries; i++) begin
-      close_wave[i] = (c_release || c_relflip) && is_open[i] && |(waves_q[i] & wave_onehot);
-    end
-  end
-
-  // flush port: the line's entry ahead of the op's own message, or the drained entry
-  always_comb begin
-    c_push_valid_o    = push_hit || push_drain;
-    c_push_o          = '0;
-    c_push_o.kind     = LINK_REDUCE;
-    c_push_o.line     = line_q[push_slot];
-    c_push_o.index    = LinkIdxW'(push_slot);
-    c_push_o.data_src = DATA_CMB;
-    c_push_o.amo      = amo_q[push_slot];
-    c_push_o.amo_wide = wide_q[push_slot];
-  end
-
-  // read port: a returning atomic's own message
-  always_comb begin
-    c_amo_push_valid_o    = c_remote;
-    c_amo_push_o          = '0;
-    c_amo_push_o.kind     = LINK_ATOMIC;
-    c_amo_push_o.line     = c_op_i.line;
-    c_amo_push_o.index    = LinkIdxW'(free_slot);
-    c_amo_push_o.data_src = DATA_CMB;
-    c_amo_push_o.amo      = c_op_i.amo;
-    c_amo_push_o.amo_wide = c_op_i.amo_wide;
-    c_amo_push_o.wave     = c_op_i.wave;
-  end
-
-  // entry states
-  always_comb begin
-    for (int unsigned i = 0; i < CmbEntries; i++) begin
-      state_d[i] = state_q[i];
-      if (is_open[i] && (age_q[i] >= ctrl_i.cmb_timeout || close_wave[i])) state_d[i] = CMB_CLOSED;
-      if (buffer_full && oldest_open == EntryW'(i)) state_d[i] = CMB_CLOSED;
-      if (open_new && free_slot == EntryW'(i)) state_d[i] = c_remote ? CMB_PUSHED : CMB_OPEN;
-      if ((push_hit || push_drain) && push_slot == EntryW'(i)) state_d[i] = CMB_PUSHED;
-      if (wd_first && wd_index_i == LinkIdxW'(i)) state_d[i] = CMB_FREE;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reserved_q   <= '0;
-      free_count_q <= CountW'(CmbEntries);
-      drains_q     <= '0;
-      match_q      <= '0;
-      amo_match_q  <= '0;
-      for (int unsigned i = 0; i < CmbEntries; i++) begin
-        state_q[i] <= CMB_FREE;
-        age_q[i]   <= '0;
-        older_q[i] <= '0;
-      end
-    end else begin
-      reserved_q   <= reserved_q + CountW'(a_take_i) - CountW'(c_atomic);
-      // an entry leaves FREE only when opened and comes back only on its first write beat
-      free_count_q <= free_count_q + CountW'(wd_first) - CountW'(open_new);
-      drains_q     <= drains_q + InFlightW'(int_ready_i) - InFlightW'(c_drain);
-
-      // line and opcode match at T, seeing the entry opened by the op now at C
-      for (int unsigned i = 0; i < CmbEntries; i++) begin
-        if (open_new && free_slot == EntryW'(i)) begin
-          match_q[i]     <= t_op_i.line == c_op_i.line;
-          amo_match_q[i] <= t_op_i.amo == c_op_i.amo && t_op_i.amo_wide == c_op_i.amo_wide;
-        end else begin
-          match_q[i]     <= t_op_i.line == line_q[i];
-          amo_match_q[i] <= t_op_i.amo == amo_q[i] && t_op_i.amo_wide == wide_q[i];
-        end
-      end
-
-      for (int unsigned i = 0; i < CmbEntries; i++) begin
-        state_q[i] <= state_d[i];
-        if (state_d[i] != state_q[i]) age_q[i] <= '0;
-        else if (age_q[i] != '1) age_q[i] <= age_q[i] + 1'b1;
-      end
-
-      // age order, youngest on open
-      if (open_new) begin
-        for (int unsigned i = 0; i < CmbEntries; i++) begin
-          older_q[free_slot][i] <= 1'b0;
-          if (EntryW'(i) != free_slot) older_q[i][free_slot] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // entry fields other than data
-  always_ff @(posedge clk_i) begin
-    if (open_new) begin
-      line_q[free_slot]   <= c_op_i.line;
-      amo_q[free_slot]    <= c_op_i.amo;
-      wide_q[free_slot]   <= c_op_i.amo_wide;
-      bytes_q[free_slot]  <= c_op_i.mask;
-      waves_q[free_slot]  <= wave_onehot;
-      phases_q[free_slot] <= phase_i;
-      slot_q[free_slot]   <= c_op_i.ret_slot;
-    end
-    if (merge) begin
-      bytes_q[hit_slot] <= bytes_q[hit_slot] | c_op_i.mask;
-      if (c_join_o) begin
-        waves_q[hit_slot]  <= waves_q[hit_slot] | wave_onehot;
-        phases_q[hit_slot] <= (phases_q[hit_slot] & ~wave_onehot) | (phase_i & wave_onehot);
-      end
-    end
-    if (sent_valid_i && sent_entry_i.kind == LINK_ATOMIC) begin
-      tag_line_q[sent_tag_i[TagIdxW-1:0]] <= sent_entry_i.line;
-      tag_slot_q[sent_tag_i[TagIdxW-1:0]] <= slot_q[sent_entry_i.index[EntryW-1:0]];
-    end
-  end
-
-  // accumulate: decided at C, entry read at D, combined and written at E
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      d_valid_q  <= 1'b0;
-      e_valid_q  <= 1'b0;
-      e_bypass_q <= 1'b0;
-    end else begin
-      d_valid_q  <= merge || open_new;
-      e_valid_q  <= d_valid_q;
-      e_bypass_q <= d_valid_q && e_valid_q && e_entry_q == d_entry_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (merge || open_new) begin
-      d_entry_q   <= op_slot;
-      d_amo_q     <= c_op_i.amo;
-      d_wide_q    <= c_op_i.amo_wide;
-      d_mask_q    <= c_op_i.mask;
-      d_prior_q   <= merge ? bytes_q[hit_slot] : '0;
-      d_operand_q <= c_data_i;
-    end
-    if (d_valid_q) begin
-      e_entry_q   <= d_entry_q;
-      e_amo_q     <= d_amo_q;
-      e_wide_q    <= d_wide_q;
-      e_mask_q    <= d_mask_q;
-      e_prior_q   <= d_prior_q;
-      e_operand_q <= d_operand_q;
-      e_acc_q     <= data_q[d_entry_q];
-    end
-    if (e_valid_q) begin
-      data_q[e_entry_q] <= e_result;
-      result_q <= e_result;
-    end
-  end
-
-  // the op ahead wrote the same entry one cycle after this one read it
-  assign e_acc = e_bypass_q ? result_q : e_acc_q;
-
-  al1_amo_alu #(
-      .Bytes(LineBytes)
-  ) u_alu (
-      .amo_i    (e_amo_q),
-      .wide_i   (e_wide_q),
-      .mask_i   (e_mask_q),
-      .prior_i  (e_prior_q),
-      .old_i    (e_acc),
-      .operand_i(e_operand_q),
-      .result_o (e_result)
+  // entry control and returning-atomic tags
+  al1_cmb_ctrl #(
+      .Waves        (Waves),
+      .CmbEntries   (CmbEntries),
+      .WriteTags    (WriteTags),
+      .LinkBytes    (LinkBytes),
+      .DrainPatience(DrainPatience)
+  ) u_ctrl (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .avail_o           (avail_o),
+      .a_take_i          (a_take_i),
+      .t_valid_i         (t_valid_i),
+      .t_op_i            (t_op_i),
+      .c_valid_i         (c_valid_i),
+      .c_op_i            (c_op_i),
+      .c_inplace_i       (c_inplace_i),
+      .phase_i           (phase_i),
+      .c_push_valid_o    (c_push_valid_o),
+      .c_push_o          (c_push_o),
+      .c_amo_push_valid_o(c_amo_push_valid_o),
+      .c_amo_push_o      (c_amo_push_o),
+      .c_join_o          (c_join_o),
+      .acc_start_o       (acc_start),
+      .acc_entry_o       (acc_entry),
+      .acc_prior_o       (acc_prior),
+      .acc_pending_i     (acc_pending),
+      .int_valid_o       (int_valid_o),
+      .int_urgent_o      (int_urgent_o),
+      .int_ready_i       (int_ready_i),
+      .int_o             (int_o),
+      .wd_index_i        (wd_index_i),
+      .wd_beat_i         (wd_beat_i),
+      .wd_mask_o         (wd_mask_o),
+      .wd_pending_o      (wd_pending_o),
+      .wd_take_i         (wd_take_i),
+      .sent_valid_i      (sent_valid_i),
+      .sent_tag_i        (sent_tag_i),
+      .sent_entry_i      (sent_entry_i),
+      .sent_waves_o      (sent_waves_o),
+      .sent_phases_o     (sent_phases_o),
+      .a_ret_tag_i       (a_ret_tag_i),
+      .a_ret_line_o      (a_ret_line_o),
+      .err_tag_i         (err_tag_i),
+      .err_line_o        (err_line_o),
+      .c_ret_slot_o      (c_ret_slot_o),
+      .tag_free_o        (tag_free_o),
+      .tag_free_index_o  (tag_free_index_o),
+      .ctrl_i            (ctrl_i),
+      .perf_o            (perf_o)
   );
 
-  // Write data by link beat. The first beat comes from the entry, which is then copied into the
-  // staging register and freed, so the entry is reused while the rest of the line is sent.
-  always_comb begin
-    logic [LinkBeats-1:0][ LinkBits-1:0] beats;
-    logic [LinkBeats-1:0][LinkBytes-1:0] masks;
-    logic [   EntryW-1:0]                slot;
-    slot = wd_index_i[EntryW-1:0];
-    beats = wd_beat_i == '0 ? data_q[slot] : stage_data_q;
-    masks = wd_beat_i == '0 ? bytes_q[slot] : stage_bytes_q;
-    wd_data_o = beats[wd_beat_i[BeatW-1:0]];
-    wd_mask_o = masks[wd_beat_i[BeatW-1:0]];
-    wd_pending_o = wd_beat_i == '0 &&
-        ((d_valid_q && d_entry_q == slot) || (e_valid_q && e_entry_q == slot));
-  end
+  // accumulate stage
+  al1_cmb_accum #(
+      .CmbEntries(CmbEntries)
+  ) u_accum (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (acc_start),
+      .entry_i      (acc_entry),
+      .amo_i        (c_op_i.amo),
+      .wide_i       (c_op_i.amo_wide),
+      .mask_i       (c_op_i.mask),
+      .prior_i      (acc_prior),
+      .operand_i    (c_data_i),
+      .read_index_o (acc_read_index),
+      .read_data_i  (acc_read_data),
+      .write_valid_o(acc_write_valid),
+      .write_index_o(acc_write_index),
+      .write_data_o (acc_write_data),
+      .pending_o    (acc_pending)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (wd_first) begin
-      stage_data_q  <= data_q[wd_index_i[EntryW-1:0]];
-      stage_bytes_q <= bytes_q[wd_index_i[EntryW-1:0]];
-    end
-  end
+  // entry data
+  al1_cmb_data #(
+      .CmbEntries(CmbEntries),
+      .LinkBytes (LinkBytes)
+  ) u_data (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .acc_index_i  (acc_read_index),
+      .acc_data_o   (acc_read_data),
+      .write_valid_i(acc_write_valid),
+      .write_index_i(acc_write_index),
+      .write_data_i (acc_write_data),
+      .wd_index_i   (wd_index_i),
+      .wd_beat_i    (wd_beat_i),
+      .wd_take_i    (wd_take_i),
+      .wd_data_o    (wd_data_o)
+  );
 
-  // tracking copy of the sent entry
-  assign sent_waves_o  = waves_q[sent_entry_i.index[EntryW-1:0]];
-  assign sent_phases_o = phases_q[sent_entry_i.index[EntryW-1:0]];
-
-  // combining drain
-  logic drain_valid;
-  logic drain_urgent;
-
-  assign drain_valid  = closed_count > CountW'(drains_q);
-  assign drain_urgent = |is_stale || free_count_q <= reserved_q;
-  assign int_valid_o  = drain_valid;
-  assign int_urgent_o = drain_valid && drain_urgent;
-
-  always_comb begin
-    int_o      = '0;
-    int_o.src  = SRC_CMB_DRAIN;
-    int_o.line = line_q[oldest_closed];
-    int_o.set  = int_o.line[SetW-1:0];
-  end
-
-  // returning atomics
-  assign a_ret_line_o     = tag_line_q[a_ret_tag_i[TagIdxW-1:0]];
-  assign err_line_o       = tag_line_q[err_tag_i[TagIdxW-1:0]];
-  assign c_ret_slot_o     = tag_slot_q[c_op_i.link_index[TagIdxW-1:0]];
-  assign tag_free_o       = c_valid_i && c_op_i.src == SRC_AMORET;
-  assign tag_free_index_o = c_op_i.link_index;
-
-  // events
-  perf_event_t perf_d;
-  perf_event_t perf_q;
-
-  always_comb begin
-    logic [5:0] lanes;
-    lanes = '0;
-    for (int unsigned k = 0; k < LineWords; k++) begin
-      if (c_op_i.amo_wide) begin
-        if (k % 2 == 0 && |c_op_i.mask[4*k+:8]) lanes = lanes + 6'd1;
-      end else begin
-        if (|c_op_i.mask[4*k+:4]) lanes = lanes + 6'd1;
-      end
-    end
-    perf_d                = '0;
-    perf_d.lanes_combined = merge ? lanes : '0;
-    perf_d.reduce_sent    = sent_valid_i && sent_entry_i.kind == LINK_REDUCE;
-  end
-
-  // Register the events to keep the merge decision at C off the counter adders of the register
-  // block. The counters lag by one cycle.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      perf_q <= '0;
-    end else begin
-      perf_q <= perf_d;
-    end
-  end
-
-  assign perf_o = perf_q;
-
-  logic unused_inputs;
-  assign unused_inputs = ^{t_valid_i, t_op_i, c_op_i, ctrl_i, wd_index_i,
-                           sent_tag_i, sent_entry_i, a_ret_tag_i, err_tag_i};
-
-  // checks
-  logic line_dup;
-
-  always_comb begin
-    line_dup = 1'b0;
-    for (int unsigned i = 0; i < CmbEntries; i++) begin
-      for (int unsigned j = i + 1; j < CmbEntries; j++) begin
-        if ((is_open[i] || is_closed[i]) && (is_open[j] || is_closed[j]) &&
-            line_q[i] == line_q[j]) begin
-          line_dup = 1'b1;
-        end
-      end
-    end
-  end
-
-  `AL1_ASSERT_NEVER(OneUnpushedPerLine, line_dup)
-  `AL1_ASSERT_NEVER(LineHitNotUnique, c_legal && !$onehot0(line_hit))
-  `AL1_ASSERT_NEVER(OpenWithoutFree, open_new && !(|is_free))
-  `AL1_ASSERT_NEVER(OpenBeyondEstimate, open_new && !open_unless_inplace)
-  `AL1_ASSERT_NEVER(ReservedBeyondFree, reserved_q > free_count)
-  `AL1_ASSERT_NEVER(FreeCountStale, free_count_q != free_count)
-  `AL1_ASSERT_NEVER(FitStale, c_atomic && |(line_hit & (fits_now ^ amo_match_q)))
-  `AL1_ASSERT_NEVER(TakeWithoutAvail, a_take_i && !avail_o)
-  `AL1_ASSERT_NEVER(AtomicWithoutReserve, c_atomic && reserved_q == '0)
-  `AL1_ASSERT_NEVER(DrainUnderflow, c_drain && drains_q == '0)
-  `AL1_ASSERT_NEVER(DrainsOverflow, int_ready_i && drains_q == '1)
-  `AL1_ASSERT_NEVER(ReadyWithoutValid, int_ready_i && !int_valid_o)
-  `AL1_ASSERT_NEVER(MergeIntoClosed, merge && !is_open[hit_slot])
-  `AL1_ASSERT_NEVER(PushOfPushed,
-                    (push_hit || push_drain) && !(is_open[push_slot] || is_closed[push_slot]))
-  `AL1_ASSERT(WdTakeOnPushed,
-              wd_first |-> 32'(wd_index_i) < CmbEntries && is_pushed[wd_index_i[EntryW-1:0]])
-  `AL1_ASSERT_NEVER(WdTakeWhilePending, wd_take_i && wd_pending_o)
-  `AL1_ASSERT(
-      SentOnPushed,
-      sent_valid_i && sent_entry_i.data_src == DATA_CMB |-> 32'(sent_entry_i.index) < CmbEntries && is_pushed[sent_entry_i.index[EntryW-1:0]])
-  `AL1_ASSERT_KNOWN(PushValidKnown, c_push_valid_o)
-  `AL1_ASSERT_KNOWN(AmoPushValidKnown, c_amo_push_valid_o)
-  `AL1_ASSERT_KNOWN(IntValidKnown, int_valid_o)
-  `AL1_ASSERT_INIT(EntriesInRange, CmbEntries >= 2 && CmbEntries <= 32)
-  `AL1_ASSERT_INIT(TagsInRange, WriteTags <= (1 << LinkIdxW))
-  `AL1_ASSERT_INIT(LinkBeatsLegal, LinkBeats * LinkBytes == LineBytes && LinkBeats <= MaxLinkBeats)
+  `AL1_ASSERT_KNOWN(AccStartKnown, acc_start)
+  `AL1_ASSERT_KNOWN(WdPendingKnown, wd_pending_o)
 
 endmodule

@@ -7,6 +7,7 @@ rtl/al1_pkg.sv
 // ram wrappers
 rtl/ram/al1_ram_1r1w.sv
 rtl/ram/al1_ram_sp.sv
+rtl/ram/al1_cmb_data.sv
 
 // units
 rtl/al1_fifo.sv
@@ -24,6 +25,8 @@ rtl/al1_rsp_buf.sv
 rtl/al1_regs.sv
 rtl/al1_link.sv
 rtl/al1_amo_alu.sv
+rtl/al1_cmb_ctrl.sv
+rtl/al1_cmb_accum.sv
 rtl/al1_atomic.sv
 
 // top

@@ -42,6 +42,8 @@ UNITS = {
     "al1_store_path": "store_path",
     "al1_wr_track": "store_path",
     "al1_atomic": "atomic",
+    "al1_cmb_ctrl": "atomic",
+    "al1_cmb_accum": "atomic",
     "al1_amo_alu": "atomic",
     "al1_link": "link",
     "al1_outq": "link",

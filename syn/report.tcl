@@ -209,7 +209,7 @@ if {[dict size $units] > 0} {
 }
 
 # combining accumulate path, from the accumulate registers into the entry data and the bypass
-# register of the atomic unit
+# register of the atomic unit, which sit in its parts u_data and u_accum
 set combining_units [dict create al1_atomic {}]
 if {[dict exists $units u_atomic]} {
   dict set combining_units al1_top u_atomic/
@@ -218,7 +218,7 @@ if {[dict exists $units u_atomic]} {
 }
 if {[dict exists $combining_units $design]} {
   set prefix [dict get $combining_units $design]
-  set combining [get_cells -quiet [list ${prefix}data_q* ${prefix}result_q*]]
+  set combining [get_cells -quiet [list ${prefix}u_data.data_q* ${prefix}u_accum.result_q*]]
   if {[llength $combining] == 0} {
     error "no combining entry registers found under '$prefix'"
   }

@@ -50,7 +50,7 @@ module tb_cover
       end
       OP_ATOMIC: begin
         if (tb_top.u_dut.u_tag_pipe.c_inplace) outcome = OUT_INPLACE;
-        else if (tb_top.u_dut.u_atomic.merge) outcome = OUT_MERGE;
+        else if (tb_top.u_dut.u_atomic.u_ctrl.merge) outcome = OUT_MERGE;
       end
       default: outcome = OUT_HIT;
     endcase
@@ -131,20 +131,20 @@ module tb_cover
   always_comb begin
     cmb_timeout = 1'b0;
     for (int unsigned i = 0; i < CmbEntries; i++) begin
-      if (tb_top.u_dut.u_atomic.is_open[i] &&
-          tb_top.u_dut.u_atomic.age_q[i] >= tb_top.u_dut.u_atomic.ctrl_i.cmb_timeout) begin
+      if (tb_top.u_dut.u_atomic.u_ctrl.is_open[i] &&
+          tb_top.u_dut.u_atomic.u_ctrl.age_q[i] >= tb_top.u_dut.u_atomic.ctrl_i.cmb_timeout) begin
         cmb_timeout = 1'b1;
       end
     end
-    cmb_same_wave = tb_top.u_dut.u_atomic.push_hit &&
-        tb_top.u_dut.u_atomic.waves_q[tb_top.u_dut.u_atomic.hit_slot][c_op.wave];
+    cmb_same_wave = tb_top.u_dut.u_atomic.u_ctrl.push_hit &&
+        tb_top.u_dut.u_atomic.u_ctrl.waves_q[tb_top.u_dut.u_atomic.u_ctrl.hit_slot][c_op.wave];
   end
 
   cov_cmb_release: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      c_release && |tb_top.u_dut.u_atomic.close_wave);
+      c_release && |tb_top.u_dut.u_atomic.u_ctrl.close_wave);
   cov_cmb_same_wave: cover property (@(posedge clk_i) disable iff (!rst_ni) cmb_same_wave);
   cov_cmb_full: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      tb_top.u_dut.u_atomic.buffer_full);
+      tb_top.u_dut.u_atomic.u_ctrl.buffer_full);
   cov_cmb_timeout: cover property (@(posedge clk_i) disable iff (!rst_ni) cmb_timeout);
 
   // release states, scanned over every queue place
@@ -254,11 +254,11 @@ module tb_cover
         wg_release_waits = 1'b1;
       end
     end
-    load_pushes_pending = tb_top.u_dut.u_atomic.push_hit && c_legal && c_op.op == OP_LOAD &&
-        ((tb_top.u_dut.u_atomic.d_valid_q &&
-          tb_top.u_dut.u_atomic.d_entry_q == tb_top.u_dut.u_atomic.hit_slot) ||
-         (tb_top.u_dut.u_atomic.e_valid_q &&
-          tb_top.u_dut.u_atomic.e_entry_q == tb_top.u_dut.u_atomic.hit_slot));
+    load_pushes_pending = tb_top.u_dut.u_atomic.u_ctrl.push_hit && c_legal && c_op.op == OP_LOAD &&
+        ((tb_top.u_dut.u_atomic.u_accum.d_valid_q &&
+          tb_top.u_dut.u_atomic.u_accum.d_entry_q == tb_top.u_dut.u_atomic.u_ctrl.hit_slot) ||
+         (tb_top.u_dut.u_atomic.u_accum.e_valid_q &&
+          tb_top.u_dut.u_atomic.u_accum.e_entry_q == tb_top.u_dut.u_atomic.u_ctrl.hit_slot));
   end
 
   cov_dr1_write_closes_mshr: cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -278,7 +278,7 @@ module tb_cover
       !tb_top.u_dut.u_store_path.hit_open);
   cov_dr7_flip_closes_entry: cover property (@(posedge clk_i) disable iff (!rst_ni)
       tb_top.u_dut.u_store_path.c_relflip &&
-      (|tb_top.u_dut.u_store_path.close_wave || |tb_top.u_dut.u_atomic.close_wave));
+      (|tb_top.u_dut.u_store_path.close_wave || |tb_top.u_dut.u_atomic.u_ctrl.close_wave));
   cov_dr8_inval_resident: cover property (@(posedge clk_i) disable iff (!rst_ni)
       tb_top.u_dut.u_tag_pipe.c_inval && |tb_top.u_dut.u_tag_pipe.c_holder);
   cov_dr10_acquire_error: cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -291,7 +291,7 @@ module tb_cover
   cov_dr12_both_lanes: cover property (@(posedge clk_i) disable iff (!rst_ni)
       tb_top.acq_cpl_valid && tb_top.rel_cpl_valid);
   cov_dr13_merge_bypass: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      tb_top.u_dut.u_atomic.e_bypass_q);
+      tb_top.u_dut.u_atomic.u_accum.e_bypass_q);
   cov_sr1_wg_acquire_advance: cover property (@(posedge clk_i) disable iff (!rst_ni)
       advance && c_op.op == OP_ACQUIRE && c_op.scope == SCOPE_WG);
   cov_sr2_load_pushes_pending: cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -307,7 +307,7 @@ module tb_cover
 
   always @(posedge clk_i) begin
     if (rst_ni && tb_top.link_req_valid) sent_kind[tb_top.link_req.tag] <= tb_top.link_req.kind;
-    if (rst_ni) cmb_open_before_reset <= |tb_top.u_dut.u_atomic.is_open;
+    if (rst_ni) cmb_open_before_reset <= |tb_top.u_dut.u_atomic.u_ctrl.is_open;
   end
 
   assign ack_error = tb_top.link_rsp_valid && tb_top.link_rsp.kind == LINK_RSP_ACK &&
@@ -318,7 +318,7 @@ module tb_cover
   cov_rr2_write_tag_held: cover property (@(posedge clk_i) disable iff (!rst_ni)
       |tb_top.u_dut.u_link.write_hold_q);
   cov_rr3_return_pushes_entry: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      tb_top.u_dut.u_atomic.c_remote && tb_top.u_dut.u_atomic.push_hit);
+      tb_top.u_dut.u_atomic.u_ctrl.c_remote && tb_top.u_dut.u_atomic.u_ctrl.push_hit);
   cov_rr4_atomic_data_error: cover property (@(posedge clk_i) disable iff (!rst_ni)
       tb_top.link_rsp_valid && tb_top.link_rsp.kind == LINK_RSP_DATA && tb_top.link_rsp.error &&
       tb_top.link_rsp.tag[LinkTagW-1]);

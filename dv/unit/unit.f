@@ -13,6 +13,9 @@ dv/unit/tb_al1_ram.sv
 dv/unit/tb_al1_fifo_case.sv
 dv/unit/tb_al1_fifo.sv
 rtl/al1_amo_alu.sv
+rtl/ram/al1_cmb_data.sv
+rtl/al1_cmb_ctrl.sv
+rtl/al1_cmb_accum.sv
 rtl/al1_atomic.sv
 dv/unit/tb_al1_atomic_pkg.sv
 dv/unit/tb_al1_atomic_alu.sv
