@@ -218,6 +218,10 @@ GATES_PAYLOAD_al1_link := wd_index_o wd_src_o wd_done_index_o sent_tag_o sent_en
   d_rsp_data_o link_req_o link_wd_data_o link_wd_mask_o link_wd_last_o
 GATES_PAYLOAD_al1_atomic := c_push_o c_amo_push_o int_o wd_data_o wd_mask_o sent_waves_o \
   sent_phases_o a_ret_line_o err_line_o c_ret_slot_o tag_free_index_o
+GATES_PAYLOAD_al1_cmb_ctrl := c_push_o c_amo_push_o int_o wd_mask_o sent_waves_o sent_phases_o \
+  a_ret_line_o err_line_o c_ret_slot_o tag_free_index_o
+GATES_PAYLOAD_al1_cmb_accum := read_index_o write_index_o write_data_o
+GATES_PAYLOAD_al1_cmb_data := acc_data_o wd_data_o
 GATES_PAYLOAD ?= $(GATES_PAYLOAD_$(PNR_UNIT))
 GATES_DIR = $(BUILD_DIR)/gates/$(PNR_NAME)
 GATES_NETLIST ?= $(PNR_DIR)/results/asap7/$(PNR_UNIT)/base/1_2_yosys.v
