@@ -31,8 +31,34 @@ Every reduction and every atomic that goes to L2 invalidates the resident copy o
 Every legal atomic closes an open MSHR of its line at C, so a fill that was read before the atomic
 installs nothing.
 
-The unit is ``al1_atomic`` (combining buffer, stage C rules, returning-atomic tag table) with the
-lane ALU ``al1_amo_alu``. The in-place ALU is the same ``al1_amo_alu`` inside ``al1_data_banks``.
+The unit is ``al1_atomic``, which connects three parts and holds no logic of its own. The in-place
+ALU is another instance of the lane ALU ``al1_amo_alu``, inside ``al1_data_banks``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 20 62
+
+   * - Instance
+     - Module
+     - Contents
+   * - ``u_ctrl``
+     - ``al1_cmb_ctrl``
+     - Entry control: states, line, opcode, width, valid bytes, waves, phases, return slot, age
+       and age order of every entry, the reservation count, the line and opcode matches made at
+       T, the stage C rules and pushes, the drain, the write-data mask with its staging register,
+       the returning-atomic tag table and the events.
+   * - ``u_accum``
+     - ``al1_cmb_accum``
+     - Accumulate stage: the D and E registers of a merge or open, the bypass register and the
+       lane ALU across the line.
+   * - ``u_data``
+     - ``al1_cmb_data`` (``rtl/ram``)
+     - Entry data: the accumulated line of every entry in flops, with the accumulate read, the
+       line write and the write-data read with its one-line staging register.
+
+The entry data stay in flops because the hot-counter case reads two entries and writes one in
+every cycle (design review DR-13). The parts are laid out one by one, since the unit as a whole is
+too large for one layout run.
 
 Legality
 --------
@@ -298,6 +324,82 @@ Unit ports (``al1_atomic``)
    * - ``perf_o``
      - out
      - ``lanes_combined`` and ``reduce_sent``.
+
+Part interfaces
+---------------
+
+The control starts an accumulate at C for every merge and every opened entry. The opcode, width,
+mask and operand come straight from the operation at C.
+
+.. list-table:: ``al1_cmb_ctrl`` ports to the accumulate stage
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``acc_start_o``
+     - out
+     - A merge or an opened entry at C.
+   * - ``acc_entry_o``
+     - out
+     - Its entry: the line's open entry on a merge, otherwise the lowest free entry.
+   * - ``acc_prior_o``
+     - out
+     - Valid bytes of the entry before the merge, zero for an opened entry.
+   * - ``acc_pending_i[CmbEntries]``
+     - in
+     - Entries with an operation at D or E, which gives ``wd_pending_o``.
+
+.. list-table:: ``al1_cmb_accum`` ports
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``start_i``, ``entry_i``, ``prior_i``
+     - in
+     - ``acc_start_o``, ``acc_entry_o`` and ``acc_prior_o`` of the control.
+   * - ``amo_i``, ``wide_i``, ``mask_i``, ``operand_i``
+     - in
+     - Opcode, width, byte mask and data of the operation at C.
+   * - ``read_index_o``, ``read_data_i``
+     - both
+     - Entry read at D. The line is taken into the E registers at the end of D.
+   * - ``write_valid_o``, ``write_index_o``, ``write_data_o``
+     - out
+     - ALU result written into the entry at the end of E (combinational from the E registers).
+   * - ``pending_o[CmbEntries]``
+     - out
+     - Entries with an operation at D or E.
+
+A line read at D while the operation ahead writes the same entry at E is the old line. The E
+result is then taken from the bypass register, which holds the last result written.
+
+.. list-table:: ``al1_cmb_data`` ports
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``acc_index_i``, ``acc_data_o``
+     - both
+     - Accumulate read, combinational.
+   * - ``write_valid_i``, ``write_index_i``, ``write_data_i``
+     - in
+     - Line write at the clock edge.
+   * - ``wd_index_i``, ``wd_beat_i``, ``wd_take_i``
+     - in
+     - Write-data read of the link, as at the unit's ports.
+   * - ``wd_data_o``
+     - out
+     - Beat 0 from the entry, later beats from the staging register, combinational. On a taken
+       beat 0 the line is copied to the staging register.
+
+The link never takes beat 0 of an entry that is being written, because the entry is data-pending
+at E.
 
 Counters
 --------
