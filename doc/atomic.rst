@@ -31,7 +31,7 @@ Every reduction and every atomic that goes to L2 invalidates the resident copy o
 Every legal atomic closes an open MSHR of its line at C, so a fill that was read before the atomic
 installs nothing.
 
-The unit is ``al1_atomic``, which connects three parts and holds no logic of its own. The in-place
+The unit is ``al1_atomic``, which connects four parts and holds no logic of its own. The in-place
 ALU is another instance of the lane ALU ``al1_amo_alu``, inside ``al1_data_banks``.
 
 .. list-table::
@@ -49,8 +49,10 @@ ALU is another instance of the lane ALU ``al1_amo_alu``, inside ``al1_data_banks
        the returning-atomic tag table and the events.
    * - ``u_accum``
      - ``al1_cmb_accum``
-     - Accumulate stage: the D and E registers of a merge or open, the bypass register and the
-       lane ALU across the line.
+     - Accumulate stage: the D and E registers of a merge or open and the bypass register.
+   * - ``u_alu``
+     - ``al1_amo_alu``
+     - Lane ALU across the line, combinational from the E registers to the entry write.
    * - ``u_data``
      - ``al1_cmb_data`` (``rtl/ram``)
      - Entry data: the accumulated line of every entry in flops, with the accumulate read, the
@@ -367,9 +369,18 @@ mask and operand come straight from the operation at C.
    * - ``read_index_o``, ``read_data_i``
      - both
      - Entry read at D. The line is taken into the E registers at the end of D.
-   * - ``write_valid_o``, ``write_index_o``, ``write_data_o``
+   * - ``e_amo_o``, ``e_wide_o``, ``e_mask_o``, ``e_prior_o``, ``e_operand_o``
      - out
-     - ALU result written into the entry at the end of E (combinational from the E registers).
+     - Lane ALU inputs from the E registers.
+   * - ``e_old_o``
+     - out
+     - Lane ALU's old line: the line read at D, or the bypass register (below).
+   * - ``e_result_i``
+     - in
+     - Lane ALU result, kept in the bypass register at the end of E.
+   * - ``write_valid_o``, ``write_index_o``
+     - out
+     - The ALU result is written into this entry at the end of E.
    * - ``pending_o[CmbEntries]``
      - out
      - Entries with an operation at D or E.
@@ -389,7 +400,7 @@ result is then taken from the bypass register, which holds the last result writt
      - Accumulate read, combinational.
    * - ``write_valid_i``, ``write_index_i``, ``write_data_i``
      - in
-     - Line write at the clock edge.
+     - Line write at the clock edge, from the accumulate stage and the lane ALU.
    * - ``wd_index_i``, ``wd_beat_i``, ``wd_take_i``
      - in
      - Write-data read of the link, as at the unit's ports.

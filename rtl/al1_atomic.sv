@@ -76,9 +76,15 @@ module al1_atomic
   logic       [CmbEntries-1:0] acc_pending;
   logic       [    EntryW-1:0] acc_read_index;
   line_data_t                  acc_read_data;
+  amo_e                        alu_amo;
+  logic                        alu_wide;
+  byte_mask_t                  alu_mask;
+  byte_mask_t                  alu_prior;
+  line_data_t                  alu_old;
+  line_data_t                  alu_operand;
+  line_data_t                  alu_result;
   logic                        acc_write_valid;
   logic       [    EntryW-1:0] acc_write_index;
-  line_data_t                  acc_write_data;
 
   // entry control and returning-atomic tags
   al1_cmb_ctrl #(
@@ -147,10 +153,29 @@ module al1_atomic
       .operand_i    (c_data_i),
       .read_index_o (acc_read_index),
       .read_data_i  (acc_read_data),
+      .e_amo_o      (alu_amo),
+      .e_wide_o     (alu_wide),
+      .e_mask_o     (alu_mask),
+      .e_prior_o    (alu_prior),
+      .e_old_o      (alu_old),
+      .e_operand_o  (alu_operand),
+      .e_result_i   (alu_result),
       .write_valid_o(acc_write_valid),
       .write_index_o(acc_write_index),
-      .write_data_o (acc_write_data),
       .pending_o    (acc_pending)
+  );
+
+  // lane ALU across the line
+  al1_amo_alu #(
+      .Bytes(LineBytes)
+  ) u_alu (
+      .amo_i    (alu_amo),
+      .wide_i   (alu_wide),
+      .mask_i   (alu_mask),
+      .prior_i  (alu_prior),
+      .old_i    (alu_old),
+      .operand_i(alu_operand),
+      .result_o (alu_result)
   );
 
   // entry data
@@ -164,7 +189,7 @@ module al1_atomic
       .acc_data_o   (acc_read_data),
       .write_valid_i(acc_write_valid),
       .write_index_i(acc_write_index),
-      .write_data_i (acc_write_data),
+      .write_data_i (alu_result),
       .wd_index_i   (wd_index_i),
       .wd_beat_i    (wd_beat_i),
       .wd_take_i    (wd_take_i),

@@ -22,10 +22,18 @@ module al1_cmb_accum
     output logic       [EntryW-1:0] read_index_o,
     input  line_data_t              read_data_i,
 
+    // lane ALU at E
+    output amo_e       e_amo_o,
+    output logic       e_wide_o,
+    output byte_mask_t e_mask_o,
+    output byte_mask_t e_prior_o,
+    output line_data_t e_old_o,
+    output line_data_t e_operand_o,
+    input  line_data_t e_result_i,
+
     // entry write at E
-    output logic                    write_valid_o,
-    output logic       [EntryW-1:0] write_index_o,
-    output line_data_t              write_data_o,
+    output logic              write_valid_o,
+    output logic [EntryW-1:0] write_index_o,
 
     // entries with an operation at D or E
     output logic [CmbEntries-1:0] pending_o
@@ -47,8 +55,6 @@ module al1_cmb_accum
   line_data_t              e_operand_q;
   line_data_t              e_acc_q;
   logic                    e_bypass_q;
-  line_data_t              e_acc;
-  line_data_t              e_result;
   line_data_t              result_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -81,29 +87,21 @@ module al1_cmb_accum
       e_operand_q <= d_operand_q;
       e_acc_q     <= read_data_i;
     end
-    if (e_valid_q) result_q <= e_result;
+    if (e_valid_q) result_q <= e_result_i;
   end
 
-  assign read_index_o = d_entry_q;
+  assign read_index_o  = d_entry_q;
 
   // the op ahead wrote the same entry one cycle after this one read it
-  assign e_acc = e_bypass_q ? result_q : e_acc_q;
+  assign e_old_o       = e_bypass_q ? result_q : e_acc_q;
 
-  al1_amo_alu #(
-      .Bytes(LineBytes)
-  ) u_alu (
-      .amo_i    (e_amo_q),
-      .wide_i   (e_wide_q),
-      .mask_i   (e_mask_q),
-      .prior_i  (e_prior_q),
-      .old_i    (e_acc),
-      .operand_i(e_operand_q),
-      .result_o (e_result)
-  );
-
+  assign e_amo_o       = e_amo_q;
+  assign e_wide_o      = e_wide_q;
+  assign e_mask_o      = e_mask_q;
+  assign e_prior_o     = e_prior_q;
+  assign e_operand_o   = e_operand_q;
   assign write_valid_o = e_valid_q;
   assign write_index_o = e_entry_q;
-  assign write_data_o  = e_result;
 
   always_comb begin
     for (int unsigned i = 0; i < CmbEntries; i++) begin
