@@ -218,8 +218,8 @@ GATES_PAYLOAD_al1_link := wd_index_o wd_src_o wd_done_index_o sent_tag_o sent_en
   d_rsp_data_o link_req_o link_wd_data_o link_wd_mask_o link_wd_last_o
 GATES_PAYLOAD_al1_atomic := c_push_o c_amo_push_o int_o wd_data_o wd_mask_o sent_waves_o \
   sent_phases_o a_ret_line_o err_line_o c_ret_slot_o tag_free_index_o
-GATES_PAYLOAD_al1_cmb_ctrl := c_push_o c_amo_push_o int_o wd_mask_o sent_waves_o sent_phases_o \
-  a_ret_line_o err_line_o c_ret_slot_o tag_free_index_o
+GATES_PAYLOAD_al1_cmb_ctrl := c_push_o c_amo_push_o int_o wd_mask_o wd_pending_o sent_waves_o \
+  sent_phases_o a_ret_line_o err_line_o c_ret_slot_o tag_free_index_o
 GATES_PAYLOAD_al1_cmb_accum := read_index_o e_amo_o e_wide_o e_mask_o e_prior_o e_old_o \
   e_operand_o write_index_o
 GATES_PAYLOAD_al1_amo_alu := result_o
