@@ -59,8 +59,8 @@ ALU is another instance of the lane ALU ``al1_amo_alu``, inside ``al1_data_banks
        line write and the write-data read with its one-line staging register.
 
 The entry data stay in flops because the hot-counter case reads two entries and writes one in
-every cycle (design review DR-13). The parts are laid out one by one, since the unit as a whole is
-too large for one layout run.
+every cycle (design review DR-13). Each part is laid out on its own by ``make pnr``, because the
+unit as a whole is too large for one layout run.
 
 Legality
 --------
