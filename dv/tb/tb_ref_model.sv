@@ -219,6 +219,7 @@ module tb_ref_model
 
   bit atomic_failed[longint];
   owner_t atomic_owner[link_tag_t];
+  bit atomic_msg_claimed[longint];
   empty_atomic_q_t empty_atomics[line_addr_t];
   bit empty_claimed[longint];
   int unsigned atomic_errors_owed;
@@ -837,6 +838,61 @@ module tb_ref_model
     return 1;
   endfunction
 
+  function automatic bit response_pending(logic [5:0] wave, longint s);
+    foreach (load_q[wave][i]) if (load_q[wave][i].seq == s) return 1;
+    return 0;
+  endfunction
+
+  // index of a performed version of request s in a byte's history, -1 if there is none
+  function automatic int performed_index(longint k, longint s);
+    for (int i = int'(first_pending[k]) - 1; i >= 1; i--) if (history[k][i].seq == s) return i;
+    return -1;
+  endfunction
+
+  // A returning workgroup atomic that left its element unchanged also fits the write message
+  // ahead of it, which then took it although the atomic missed and went to L2 in an ATOMIC of
+  // its own. When that ATOMIC is performed, it belongs to such an atomic: one of its class up to
+  // the message's bound, whose value the L2's operation leaves as it was, whose own message has
+  // not been seen and whose response has not returned. One that ran in place fits as well, so
+  // two candidates leave the owner open and fail the test.
+  function automatic bit taken_by_write(line_addr_t line, int unsigned size, int unsigned e,
+                                        write_msg_t msg, logic [63:0] result,
+                                        output owner_t owner);
+    longint k0 = key(line, size * e);
+    longint found[$];
+    owner = '0;
+    for (int at = int'(first_pending[k0]) - 1; at >= 1 && at >= int'(first_pending[k0]) - 64;
+         at--) begin
+      version_t v = history[k0][at];
+      logic [63:0] applied;
+      bit whole = 1;
+      if (v.kind != VER_ATOMIC_WG || !fits_message(v, msg) || v.seq > msg.bound) continue;
+      if (atomic_msg_claimed.exists(v.seq) || !response_pending(v.wave, v.seq)) continue;
+      for (int unsigned t = 0; t < size; t++) begin
+        longint k = key(line, size * e + t);
+        int index = performed_index(k, v.seq);
+        if (index < 1 || history[k][index].value != value_before(k, index)) whole = 0;
+      end
+      applied = amo_apply(msg.amo, msg.wide, result, element_of(atomic_operands[v.seq], size, e));
+      if (size == 4) applied[63:32] = '0;
+      if (!whole || applied != result) continue;
+      found.push_front(v.seq);
+      owner = '{seq: v.seq, wave: v.wave};
+    end
+    if (found.size() > 1) begin
+      fail($sformatf(
+           "ATOMIC tag %h on line %h element %0d may carry workgroup atomic seq %0d or %0d, which a write took with their words unchanged",
+           msg.tag,
+           line,
+           e,
+           found[0],
+           found[1]
+           ));
+      return 0;
+    end
+    return found.size() == 1;
+  endfunction
+
   // A REDUCE or ATOMIC performed by L2, matched per element: the message carries a run of the
   // line's pending operations of its class, and every byte of the element must agree on the run.
   function automatic void l2_atomic_write(line_addr_t line, byte_mask_t mask, line_data_t data,
@@ -876,7 +932,15 @@ module tb_ref_model
         if (l2_value(key(line, size * e + t)) != byte_of(data, size * e + t)) unchanged = 0;
       end
       // an idempotent operation taken by the message before may repeat the value
-      if (last < 0 && unchanged) continue;
+      if (last < 0 && unchanged) begin
+        if (msg.kind == LINK_ATOMIC && !owned &&
+            taken_by_write(line, size, e, msg, element_of(data, size, e), owner)) begin
+          atomic_owner[msg.tag] = owner;
+          atomic_msg_claimed[owner.seq] = 1;
+          owned = 1;
+        end
+        continue;
+      end
       if (last < 0) begin
         string versions = "";
         for (int i = int'(first_pending[k0]) - 1; i < history[k0].size(); i++) begin
@@ -908,6 +972,7 @@ module tb_ref_model
       if (msg.kind == LINK_ATOMIC && !owned) begin
         version_t v = history[k0][first_pending[k0]];
         atomic_owner[msg.tag] = '{seq: v.seq, wave: v.wave};
+        atomic_msg_claimed[v.seq] = 1;
         owned = 1;
       end
       for (int unsigned t = 0; t < size; t++) begin
@@ -921,6 +986,26 @@ module tb_ref_model
           performed(v.seq);
         end
         first_pending[k] = fp + last + 1;
+      end
+    end
+    if (msg.kind == LINK_ATOMIC && !owned) begin
+      $display("cycle %0d: ATOMIC tag %h on line %h performed with no owner found", cycle, msg.tag,
+               line);
+      for (int unsigned e = 0; e < LineBytes / size; e++) begin
+        longint k0 = key(line, size * e);
+        string versions = "";
+        if (!mask[size*e]) continue;
+        for (int i = int'(first_pending[k0]) - 4; i < history[k0].size(); i++) begin
+          if (i < 0) continue;
+          versions = {versions, $sformatf(" %s%h(kind %0d seq %0d wave %0d%s)",
+                                          i == int'(first_pending[k0]) ? "| " : "",
+                                          history[k0][i].value, history[k0][i].kind,
+                                          history[k0][i].seq, history[k0][i].wave,
+                                          response_pending(history[k0][i].wave,
+                                                           history[k0][i].seq) ? " waiting" : "")};
+        end
+        $display("  element %0d gives %h, bound %0d:%s", e, element_of(data, size, e), msg.bound,
+                 versions);
       end
     end
   endfunction
@@ -1297,6 +1382,7 @@ module tb_ref_model
     failed_wave.delete();
     write_order.delete();
     atomic_owner.delete();
+    atomic_msg_claimed.delete();
     empty_atomics.delete();
     empty_claimed.delete();
     assembly_active = 0;
@@ -1596,6 +1682,7 @@ module tb_ref_model
     end
     if (r.error) error_responses++;
     if (ld.atomic && !ld.illegal && ld.mask == '0) empty_atomic_returned(ld);
+    if (ld.atomic) atomic_msg_claimed.delete(ld.seq);
     if (ld.atomic && !ld.illegal && r.error && atomic_failed.exists(ld.seq)) begin
       atomic_failed.delete(ld.seq);
       return;
