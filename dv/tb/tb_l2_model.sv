@@ -98,6 +98,13 @@ module tb_l2_model
   int unsigned                phantom_credits = 0;
   int                         atomic_error_beat = -1;
   int unsigned                atomic_cut_permille = 0;
+  bit                         beyond_armed = 1'b0;
+  cycle_t                     beyond_from;
+  bit                         errors_first = 1'b0;
+  bit                         upsets_first = 1'b0;
+  bit                         hold_partner = 1'b0;
+  bit                         partner_next = 1'b0;
+  int unsigned                beyond_after = 0;
 
   // statistics, readable by the testbench
   int unsigned                reads_performed = 0;
@@ -112,6 +119,8 @@ module tb_l2_model
   int unsigned                atomic_errors_injected = 0;
   int unsigned                atomic_cuts_injected = 0;
   link_tag_t                  last_beyond_tag;
+  logic                       beyond_driven = 1'b0;
+  logic                       unknown_driven = 1'b0;
 
   // golden memory and link state
   line_data_t                 memory                      [line_addr_t];
@@ -143,6 +152,7 @@ module tb_l2_model
   logic                       stage_valid;
   link_rsp_t                  stage_rsp;
   logic        [LinkBits-1:0] stage_data;
+  logic                       stage_beyond;
   logic                       stage_unknown;
   link_tag_t                  stage_alt_tag;
 
@@ -219,8 +229,40 @@ module tb_l2_model
   endtask
 
   function automatic bit overcredit_pending();
-    return phantom_credits != 0;
+    return phantom_credits != 0 || beyond_armed;
   endfunction
+
+  // While the model is starved of credits: error responses go ahead of the others, and no
+  // response is started while an unknown tag or a lone beat waits for a credit.
+  task automatic set_starved_order(bit on);
+    errors_first = on;
+    upsets_first = on;
+    hold_partner = 1'b0;
+    partner_next = 1'b0;
+    beyond_after = 0;
+  endtask
+
+  // The beat beyond the credits and an error or upset beat placed one after the other. Held,
+  // the error response or upset waits until the beat beyond the credits has gone, which is then
+  // a lone data beat of a tag nobody holds, sent between responses, and no other response starts
+  // until the held one has followed. With a gap, the beat beyond the credits is armed that many
+  // cycles after the first beat of the error response or the upset.
+  task automatic set_partner_order(bit hold, int unsigned gap);
+    hold_partner = hold;
+    beyond_after = gap;
+  endtask
+
+  function automatic bit partner_held();
+    return hold_partner && beyond_armed;
+  endfunction
+
+  // One data beat beyond the credits, sent in the first cycle from delay cycles on in which the
+  // model holds no credit and has a beat of a data response without error to send. The L1 sees
+  // it one cycle later, with beyond_driven set.
+  task automatic send_beyond_at(int unsigned delay);
+    beyond_armed = 1'b1;
+    beyond_from  = cycle + cycle_t'(delay);
+  endtask
 
   // every request answered, every beat credit back, no remote work left
   function automatic bit idle();
@@ -401,6 +443,11 @@ module tb_l2_model
     rsp_credits    = RspCredits;
     stage_valid    = 1'b0;
     stage_unknown  = 1'b0;
+    stage_beyond   = 1'b0;
+    beyond_armed   = 1'b0;
+    hold_partner   = 1'b0;
+    partner_next   = 1'b0;
+    beyond_after   = 0;
   endfunction
 
   // request channel
@@ -880,7 +927,7 @@ module tb_l2_model
     int unsigned wrong;
     line_addr_t  line;
 
-    if (lone_armed && !current_active && rsp_credits > 0) begin
+    if (lone_armed && !current_active && rsp_credits > 0 && !partner_held()) begin
       if (lone_known) begin
         if (!outstanding_read(lone_line, tag)) return 1'b0;
         stage_fault_beat(tag, lone_beat, 1'b0, tag);
@@ -957,14 +1004,32 @@ module tb_l2_model
     link_tag_t   second;
     int unsigned choice;
     bit          beyond;
+    bit          timed;
 
     stage_valid   = 1'b0;
     stage_unknown = 1'b0;
+    stage_beyond  = 1'b0;
     if (rsp_paused) return;
     if (beat_fault_step()) return;
 
     if (!current_active) begin
-      if (rsp_credits > 0 && chance(unknown_tag_permille) && free_write_tags(first, second)) begin
+      if (partner_held() && cycle >= beyond_from && rsp_credits == 0 &&
+          free_write_tags(first, second)) begin
+        stage_valid     = 1'b1;
+        stage_unknown   = 1'b1;
+        stage_beyond    = 1'b1;
+        stage_rsp       = '{tag: first, kind: LINK_RSP_DATA, error: 1'b0, beat: LinkBeatW'(1)};
+        stage_data      = '0;
+        stage_alt_tag   = second;
+        beyond_armed    = 1'b0;
+        partner_next    = 1'b1;
+        last_beyond_tag = first;
+        overcredits_injected++;
+        beats_sent++;
+        return;
+      end
+      if (rsp_credits > 0 && !partner_held() && chance(unknown_tag_permille) &&
+          free_write_tags(first, second)) begin
         stage_valid   = 1'b1;
         stage_unknown = 1'b1;
         stage_rsp     = '{tag: first, kind: LINK_RSP_ACK, error: 1'b0, beat: '0};
@@ -979,7 +1044,19 @@ module tb_l2_model
         if (responses[i].send_at <= cycle) ready.push_back(i);
       end
       if (ready.size() == 0) return;
-      choice  = in_order_rsp ? ready[0] : ready[$urandom%ready.size()];
+      if (upsets_first && !partner_held() && (lone_armed || unknown_tag_permille != 0)) return;
+      choice = in_order_rsp ? ready[0] : ready[$urandom%ready.size()];
+      if (errors_first) begin
+        int preferred = -1;
+        foreach (ready[i]) begin
+          if (responses[ready[i]].error != partner_held()) begin
+            preferred = ready[i];
+            break;
+          end
+        end
+        if (preferred >= 0) choice = preferred;
+        else if (partner_held() || partner_next) return;
+      end
       current = responses[choice];
       responses.delete(choice);
       current_active = 1'b1;
@@ -993,7 +1070,8 @@ module tb_l2_model
 
     if (chance(rsp_gap_permille)) return;
     beyond = rsp_credits == 0;
-    if (beyond && !(phantom_credits != 0 && current.is_data)) return;
+    timed  = beyond_armed && !hold_partner && cycle >= beyond_from && !current.error;
+    if (beyond && !((phantom_credits != 0 || timed) && current.is_data)) return;
 
     stage_valid = 1'b1;
     stage_rsp = '{
@@ -1005,9 +1083,11 @@ module tb_l2_model
     stage_data = current.is_data ? current.data[current_beat*LinkBits+:LinkBits] : '0;
     beats_sent++;
     if (beyond) begin
-      phantom_credits--;
+      if (timed) beyond_armed = 1'b0;
+      else phantom_credits--;
       overcredits_injected++;
       last_beyond_tag = current.tag;
+      stage_beyond    = 1'b1;
     end else begin
       rsp_credits--;
     end
@@ -1062,6 +1142,14 @@ module tb_l2_model
       if (link_wd_valid_i) take_beat();
       perform_due();
       send_beat();
+      if (stage_valid && !stage_beyond && (stage_unknown || stage_rsp.error)) begin
+        partner_next = 1'b0;
+        if (beyond_after != 0) begin
+          beyond_armed = 1'b1;
+          beyond_from  = cycle + cycle_t'(beyond_after);
+          beyond_after = 0;
+        end
+      end
       return_credits();
     end
   end
@@ -1082,7 +1170,11 @@ module tb_l2_model
       link_rsp_valid_o <= 1'b0;
       link_rsp_o       <= '0;
       link_rsp_data_o  <= '0;
+      beyond_driven    <= 1'b0;
+      unknown_driven   <= 1'b0;
     end else begin
+      beyond_driven    <= stage_valid && stage_beyond;
+      unknown_driven   <= stage_valid && stage_unknown;
       link_rsp_valid_o <= stage_valid;
       link_rsp_o       <= stage_rsp;
       link_rsp_data_o  <= stage_data;
