@@ -412,9 +412,10 @@ events met and fails when there were none.
        the writer's release, the release of the store's wave, and the hit, miss, merge and release
        counts.
    * - ``corner_err_pairs``
-     - Every pair of ten error sources: the six front-side causes, each on a store or no-return
-       atomic, a read answered with the error flag, a write acknowledged with it, an
-       acknowledgement of an unknown tag and a lone data beat with a nonzero index. A lone run of
+     - Every pair of eleven error sources: the six front-side causes, each on a store or
+       no-return atomic, a read answered with the error flag, a write acknowledged with it, an
+       acknowledgement of an unknown tag, a lone data beat with a nonzero index and a data beat
+       beyond the credits. A lone run of
        each source gives the cycles from its launch and from its port event to its report, read
        from the rise of ``irq_o``. Each pair is then launched so that the second report comes from
        two cycles before the first to two after. Every run checks that both status bits are set,
@@ -433,8 +434,29 @@ events met and fails when there were none.
        meeting. The test fails when a meeting that the ports allow was not reached. Two beats
        cannot share a cycle, no beat of another response comes inside a data response, and the
        front side takes one request per cycle, so the meetings these rule out are listed in the
-       log. A beat beyond the credits cannot be placed at a chosen cycle by the L2 model, so
-       ``LINK_CREDIT`` is not among the sources.
+       log.
+
+       A beat beyond the credits needs an L2 that holds no response credit, and only the L1
+       decides when it frees buffer space. Every run with ``LINK_CREDIT`` therefore starts with
+       the L2 model holding the reads of ``Mshrs`` less four misses (at most 40) and sending them
+       back to back, while stores to two resident lines take stage A and the data banks, until it
+       has held no credit for four edges. The stores stay in their write-combining entries under
+       the longest ``WC_TIMEOUT``, so they add no acknowledgement, and they leave the front side
+       free in the two edges ahead of a front-side launch. The L2 model sends the beat beyond the
+       credits in the first cycle from the planned one in which it holds no credit and has a beat
+       of a data response to send. Another link source waits for a credit on the starved link,
+       so with one of them the L2 model keeps the order instead. Aimed at or ahead of the other
+       source, the beat beyond the credits is a lone data beat of a tag that nobody holds, sent
+       between responses, and the other source follows at the next credit. Aimed after it, the
+       beat beyond the credits is sent from the aimed number of cycles after the other source's
+       first beat. A run with ``LINK_CREDIT`` that misses the meeting it aimed at is repeated up to
+       three times, one edge later in the starved phase each time. Two link beats one edge apart
+       need the L1 to return a credit, or to return none, in the edge between them, which the L2
+       model cannot choose. A meeting of ``LINK_CREDIT`` with another link source that the runs did
+       not reach is therefore listed in the log as not placed and does not fail the test. So is a
+       run of such a pair in which the L2 model had its credits back before it could send the beat
+       beyond the credits, 400 edges after the other source, and the test then checks nothing
+       more in that run.
    * - ``corner_credit_same_cycle``
      - Misses and stores while the L2 returns request and write-data credits after a fixed delay,
        swept from 0 to 24 cycles and then drawn from 0 to 16. A burst with returns held back gives
@@ -444,13 +466,22 @@ events met and fails when there were none.
        counted at the ports. At the end every credit is back, and with returns held back the L1
        spends exactly ``ReqCredits`` request credits and ``WdCredits`` write-data credits.
 
-On seeds 1 to 3 of both builds, ``corner_err_pairs`` made 303 runs each, 12 of them with two
-causes in one request, and every run came at the cycles that the lone runs predicted. Every source was
-reported two cycles after its port event, so two front-side errors met in one cycle only within
-one request, and two link errors met in one cycle only in the cut-off read. Of the 135 meetings
-of the 45 pairs, 12 cannot occur at the ports (three front-side pairs that cannot share a request,
-and link pairs whose beats would share a cycle or fall inside a data response), and every other
-one was reached.
+On seeds 1 to 3 of both builds, ``corner_err_pairs`` made 374 runs on the large build and 380 on
+the small one, 12 of them with two causes in one request, and every run came at the cycles that
+the lone runs predicted. Every source was reported two cycles after its port event, so two
+front-side errors met in one cycle only within one request, and two link errors met in one cycle
+only in the cut-off read. Of the 165 meetings of the 55 pairs, 17 cannot occur at the ports
+(three front-side pairs that cannot share a request, and link pairs whose beats would share a
+cycle or fall inside a data response). The L2 model ran out of credits in 72 runs on the large
+build and 78 on the small one, and every meeting of ``LINK_CREDIT`` with a front-side source and
+with a clear of ``ERR_STATUS`` was reached, a front-side error in the same cycle being the one
+recorded. With another link source it did not place 5 meetings on the large build and 7 on the
+small one: ``LINK_CREDIT`` one edge before ``LINK_DATA`` and before ``LINK_ACK`` on both builds,
+one edge after ``LINK_ACK``, ``LINK_TAG`` and ``LINK_BEAT`` on both builds, and one edge before
+``LINK_TAG`` and ``LINK_BEAT`` on the small build. In 5 runs on the small build, all with
+``LINK_ACK``, the L2 model had its credits back before it could send the beat beyond the credits.
+Every other meeting was reached. Without instrumentation the test took 10 s on each build before
+``LINK_CREDIT`` was added, and 24 s on the large build and 17 s on the small one after.
 
 The same-cycle runs of seed 1 were one of seven for each link error in ``corner_err_same_cycle``
 on both builds. In ``corner_credit_same_cycle`` a credit came back as the L1 spent its last 115

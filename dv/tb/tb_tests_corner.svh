@@ -556,10 +556,11 @@ typedef enum int unsigned {
   SOURCE_LINK_DATA,
   SOURCE_LINK_ACK,
   SOURCE_LINK_TAG,
-  SOURCE_LINK_BEAT
+  SOURCE_LINK_BEAT,
+  SOURCE_LINK_CREDIT
 } err_source_e;
 
-localparam int unsigned ErrSources = 10;
+localparam int unsigned ErrSources = 11;
 localparam int unsigned PipeSources = 6;
 
 typedef enum int unsigned {
@@ -613,6 +614,7 @@ function automatic logic [3:0] pair_cause(err_source_e source);
     SOURCE_LINK_DATA: return ERR_LINK_DATA;
     SOURCE_LINK_ACK: return ERR_LINK_ACK;
     SOURCE_LINK_TAG: return ERR_LINK_TAG;
+    SOURCE_LINK_CREDIT: return ERR_LINK_CREDIT;
     default: return ERR_LINK_BEAT;
   endcase
 endfunction
@@ -632,16 +634,18 @@ function automatic int pair_beats(err_source_e source);
   return source == SOURCE_LINK_DATA ? LinkBeats : 1;
 endfunction
 
-// The beat of the injected upsets: an unknown-tag acknowledgement has no error flag, and a lone
-// data beat carries a write-pool tag and a nonzero index.
+// The beat of the injected upsets: an unknown-tag acknowledgement has no error flag, a lone
+// data beat carries a write-pool tag and a nonzero index, and the L2 model marks the beat it
+// sends beyond the credits.
 function automatic bit pair_beat_matches(err_source_e source);
   case (source)
     SOURCE_LINK_DATA: return link_rsp.kind == LINK_RSP_DATA && link_rsp.error;
     SOURCE_LINK_ACK: return link_rsp.kind == LINK_RSP_ACK && link_rsp.error;
-    SOURCE_LINK_TAG: return link_rsp.kind == LINK_RSP_ACK && !link_rsp.error;
+    SOURCE_LINK_TAG: return link_rsp.kind == LINK_RSP_ACK && !link_rsp.error && u_l2.unknown_driven;
+    SOURCE_LINK_CREDIT: return u_l2.beyond_driven;
     default:
     return link_rsp.kind == LINK_RSP_DATA && !link_rsp.error && link_rsp.tag[LinkTagW-1] &&
-        link_rsp.beat != 0;
+        link_rsp.beat != 0 && !u_l2.beyond_driven;
   endcase
 endfunction
 
@@ -726,6 +730,7 @@ task automatic pair_launch(int unsigned slot, bit shared);
       u_l2.set_unknown_tag_rate(1000);
     end
     SOURCE_LINK_BEAT: u_l2.send_lone_beat(1'b0, '0, $urandom_range(MaxLinkBeats - 1, 1));
+    SOURCE_LINK_CREDIT: u_l2.send_beyond_at(1);
     default: begin
       r = make_req(OP_STORE, 2 % Waves, pair_line[slot], '1, SCOPE_DEV);
       r = pair_make_illegal(r, source);
@@ -747,6 +752,76 @@ task automatic pair_read(output logic [ApbDataW-1:0] status, output logic [ApbDa
   if (hi[31:9] != 0) u_ref.fail($sformatf("ERR_LINE_HI %h has reserved bits set", hi));
 endtask
 
+// A beat beyond the credits needs an L2 that holds no response credit, which happens only while
+// the L1 keeps every line of its response buffer. The L2 model queues the reads of a burst of
+// misses and then sends them back to back while a stream of stores to two resident lines takes
+// stage A and the data banks, so the fills drain slower than the beats arrive. The stores stay in
+// their write-combining entries under a long timeout, so that they add no acknowledgement, and
+// the stream leaves the front side free in the two edges ahead of a planned front-side launch.
+localparam int unsigned StarveLines = (Mshrs - 4 < 40) ? Mshrs - 4 : 40;
+localparam int unsigned StreamWave = 3 % Waves;
+localparam int unsigned PairAttempts = 4;
+
+bit pair_streaming = 1'b0;
+longint pair_pipe_pushes[$];
+line_addr_t pair_warm[$];
+logic [ApbDataW-1:0] pair_timeout_saved;
+int unsigned pair_starve_runs = 0;
+int unsigned pair_skew = 0;
+int unsigned pair_retries = 0;
+int unsigned pair_unplaced_runs = 0;
+
+always @(negedge clk) begin
+  if (pair_streaming && u_coal.queued() == 0) begin
+    bit quiet;
+    quiet = 1'b0;
+    foreach (pair_pipe_pushes[i]) begin
+      if (pair_pipe_pushes[i] >= pair_edge && pair_pipe_pushes[i] - pair_edge <= 2) quiet = 1'b1;
+    end
+    if (!quiet) begin
+      void'(send_store(StreamWave, pair_warm[pair_edge % 2], lane_bytes(lane_mask_t'($urandom()) | 1)));
+    end
+  end
+end
+
+task automatic pair_starve();
+  longint unsigned start;
+  int unsigned zero_edges = 0;
+  foreach (pair_warm[i]) void'(send_load(StreamWave, pair_warm[i]));
+  wait_quiet();
+  apb_read(ApbTimeout, pair_timeout_saved);
+  apb_write(ApbTimeout, {pair_timeout_saved[31:16], 16'hffff});
+  u_l2.pause_responses(1'b1);
+  for (int unsigned i = 0; i < StarveLines; i++) begin
+    void'(send_load(3 + i % (Waves > 3 ? Waves - 3 : 1), fresh_line()));
+  end
+  start = u_ref.cycle;
+  while ((u_l2.responses.size() < StarveLines || !u_coal.idle()) && u_ref.cycle - start < 1000) begin
+    @(negedge clk);
+  end
+  u_l2.set_starved_order(1'b1);
+  u_l2.pause_responses(1'b0);
+  pair_pipe_pushes.delete();
+  pair_streaming = 1'b1;
+  start = u_ref.cycle;
+  while (zero_edges < 4 && u_ref.cycle - start < 200) begin
+    @(negedge clk);
+    zero_edges = u_l2.rsp_credits_held() == 0 ? zero_edges + 1 : 0;
+  end
+  if (zero_edges < 4) u_ref.fail("the L2 model never ran out of response credits");
+  repeat (pair_skew) @(negedge clk);
+  pair_starve_runs++;
+endtask
+
+task automatic pair_end_starve();
+  pair_streaming = 1'b0;
+  pair_pipe_pushes.delete();
+  u_l2.beyond_armed = 1'b0;
+  u_l2.set_starved_order(1'b0);
+  void'(send_release(StreamWave));
+  apb_write(ApbTimeout, pair_timeout_saved);
+endtask
+
 // One run. Slot 1 is launched so that its report comes offset edges after that of slot 0, by the
 // lone delays. With shared set, slot 0's request carries both causes. With a clear, only slot 0 is
 // launched, after an earlier error of slot 1's source was recorded, and ERR_STATUS is written
@@ -762,7 +837,10 @@ task automatic pair_run(err_source_e first, err_source_e second, bit two, bit sh
   logic [ApbDataW-1:0] clear_bits;
   longint unsigned start;
   bit waiting;
+  bit starved = first == SOURCE_LINK_CREDIT || (two && second == SOURCE_LINK_CREDIT);
+  bit linked = starved && two && !shared && !pair_is_pipe(first) && first != second;
 
+  if (starved) pair_starve();
   @(negedge clk);
   pair_source[0] = first;
   pair_source[1] = second;
@@ -800,11 +878,20 @@ task automatic pair_run(err_source_e first, err_source_e second, bit two, bit sh
   pair_armed[0] = 1'b1;
   pair_armed[1] = two;
 
+  // Under a starved link the other link source waits for a credit, so the model places the two
+  // beats in order instead of at the planned edges.
+  if (linked) u_l2.set_partner_order(offset <= 0, offset > 0 ? offset : 0);
+  for (int slot = 0; slot < slots; slot++) begin
+    if (pair_is_pipe(pair_source[slot])) pair_pipe_pushes.push_back(push[slot]);
+  end
+
   // pushes in edge order, the register write in a process of its own
   for (longint at = pair_edge; at <= push[0] || (slots == 2 && at <= push[1]) ||
        at <= clear_push; at++) begin
     while (pair_edge < at) @(negedge clk);
-    for (int slot = 0; slot < slots; slot++) if (push[slot] == at) pair_launch(slot, shared);
+    for (int slot = 0; slot < slots; slot++) begin
+      if (push[slot] == at && !(linked && slot == 1 && offset > 0)) pair_launch(slot, shared);
+    end
     if (clear_push == at) begin
       fork
         apb_write(ApbErrStatus, clear_bits);
@@ -812,19 +899,22 @@ task automatic pair_run(err_source_e first, err_source_e second, bit two, bit sh
     end
   end
 
-  // every port event seen
+  // every port event seen, except a beat beyond the credits that found no cycle without a credit
+  // once the other link source had gone
   start = u_ref.cycle;
   do begin
     @(posedge clk);
     waiting = pair_event[0] < 0 || (two && pair_event[1] < 0) ||
         (clear != CLEAR_NONE && !pair_clear_seen);
+    if (linked && pair_event[0] >= 0 && pair_edge > pair_event[0] + 400) break;
   end while (waiting && u_ref.cycle - start < 3000);
-  if (waiting) begin
+  if (waiting && !(linked && pair_event[0] >= 0)) begin
     u_ref.fail($sformatf("%s and %s offset %0d: port events %0d and %0d never all seen",
                          first.name(), second.name(), offset, pair_event[0], pair_event[1]));
   end
   u_l2.set_read_error_rate(0);
   u_l2.set_ack_error_rate(0);
+  if (starved) pair_end_starve();
   pair_armed = '{0, 0};
   event_edge = pair_event;
   clear_edge = pair_clear_edge;
@@ -923,6 +1013,10 @@ task automatic pair_check(err_source_e first, err_source_e second, bit shared, i
                  ));
     end
     if (classified && diff >= -1 && diff <= 1) pair_reached[first][second][diff+1] = 1'b1;
+    if (second == SOURCE_LINK_CREDIT) begin
+      $display("%s: port events at edges %0d and %0d, reports %0d edges apart", what,
+               event_edge[0], event_edge[1], diff);
+    end
     if (classified && diff == 0 && winner < 0) begin
       $display("%s: both reported at edge %0d, ERR_INFO %0d recorded", what, report[0], info);
     end
@@ -1053,11 +1147,13 @@ task automatic corner_test_err_pairs();
   logic irq_after_clear;
   int unsigned missed = 0;
   int unsigned unreachable = 0;
+  int unsigned unplaced = 0;
   u_l2.set_fixed_latency(20);
   u_ref.allow_load_error   = 1;
   u_ref.strict_load_errors = 1;
   apb_write(ApbCtrl, 32'h1);
   regs_clear_errors();
+  pair_warm = '{line_at(1, 40), line_at(2, 40)};
 
   // each source alone
   for (int source = 0; source < ErrSources; source++) pair_measure(err_source_e'(source));
@@ -1066,9 +1162,30 @@ task automatic corner_test_err_pairs();
   for (int first = 0; first < ErrSources; first++) begin
     for (int second = first + 1; second < ErrSources; second++) begin
       for (int offset = -2; offset <= 2; offset++) begin
-        pair_run(err_source_e'(first), err_source_e'(second), 1'b1, 1'b0, CLEAR_NONE, offset,
-                 launch, event_edge, clear_edge, irq_after_clear);
-        pair_check(err_source_e'(first), err_source_e'(second), 1'b0, offset, event_edge);
+        // A beat beyond the credits waits for a cycle in which the L1 returns no credit, and a
+        // beat after it for one in which the L1 returns one. A run with it is therefore repeated
+        // when it missed the meeting it aimed at, each time an edge later in the starved phase.
+        for (int attempt = 0; attempt < PairAttempts; attempt++) begin
+          pair_skew = attempt;
+          if (attempt != 0) pair_retries++;
+          pair_run(err_source_e'(first), err_source_e'(second), 1'b1, 1'b0, CLEAR_NONE, offset,
+                   launch, event_edge, clear_edge, irq_after_clear);
+          if (event_edge[1] < 0 && second == SOURCE_LINK_CREDIT) begin
+            pair_runs++;
+            pair_unplaced_runs++;
+            $display("%s then %s aimed %0d: port event at edge %0d, and no cycle without a credit after it",
+                     pair_name(first), pair_name(second), offset, event_edge[0]);
+            regs_clear_errors();
+          end else begin
+            pair_check(err_source_e'(first), err_source_e'(second), 1'b0, offset, event_edge);
+          end
+          if (second != SOURCE_LINK_CREDIT || offset < -1 || offset > 1 ||
+              pair_reached[first][second][offset+1] ||
+              !pair_reachable(err_source_e'(first), err_source_e'(second), offset)) begin
+            break;
+          end
+        end
+        pair_skew = 0;
       end
     end
   end
@@ -1091,15 +1208,21 @@ task automatic corner_test_err_pairs();
     err_source_e earlier = source == SOURCE_BAD_SCOPE ? SOURCE_BAD_WAVE : SOURCE_BAD_SCOPE;
     for (int clear = CLEAR_FIRST; clear <= CLEAR_BOTH; clear++) begin
       for (int offset = -1; offset <= 1; offset++) begin
-        line_addr_t earlier_line = fresh_line();
-        void'(issue(pair_make_illegal(make_req(OP_STORE, 3 % Waves, earlier_line, '1, SCOPE_DEV),
-                                      earlier)));
-        regs_settle();
-        apb_expect(ApbErrStatus, pair_bit(earlier), " before the clear");
-        pair_run(err_source_e'(source), earlier, 1'b0, 1'b0, pair_clear_e'(clear), offset, launch,
-                 event_edge, clear_edge, irq_after_clear);
-        pair_check_clear(err_source_e'(source), earlier, pair_clear_e'(clear), offset, event_edge,
-                         clear_edge, irq_after_clear, earlier_line);
+        for (int attempt = 0; attempt < PairAttempts; attempt++) begin
+          line_addr_t earlier_line = fresh_line();
+          pair_skew = attempt;
+          if (attempt != 0) pair_retries++;
+          void'(issue(pair_make_illegal(make_req(OP_STORE, 3 % Waves, earlier_line, '1,
+                                                 SCOPE_DEV), earlier)));
+          regs_settle();
+          apb_expect(ApbErrStatus, pair_bit(earlier), " before the clear");
+          pair_run(err_source_e'(source), earlier, 1'b0, 1'b0, pair_clear_e'(clear), offset,
+                   launch, event_edge, clear_edge, irq_after_clear);
+          pair_check_clear(err_source_e'(source), earlier, pair_clear_e'(clear), offset,
+                           event_edge, clear_edge, irq_after_clear, earlier_line);
+          if (source != SOURCE_LINK_CREDIT || pair_clear_reached[source][clear-1][offset+1]) break;
+        end
+        pair_skew = 0;
       end
     end
   end
@@ -1118,6 +1241,14 @@ task automatic corner_test_err_pairs();
                    pair_name(first), pair_name(second), diff);
           continue;
         end
+        // On a starved link the L2 model places a beat only where the L1 returns a credit, so
+        // these meetings of two link beats are listed rather than failed.
+        if (second == SOURCE_LINK_CREDIT && !pair_is_pipe(err_source_e'(first))) begin
+          unplaced++;
+          $display("%s and %s %0d edges apart: not placed by the L2 model", pair_name(first),
+                   pair_name(second), diff);
+          continue;
+        end
         missed++;
         u_ref.fail($sformatf("%s reported %0d edges after %s was never reached",
                              pair_name(second), diff, pair_name(first)));
@@ -1132,8 +1263,9 @@ task automatic corner_test_err_pairs();
       end
     end
   end
-  $display("%0d runs, %0d in one request, %0d outside the lone delays, %0d meetings not possible, %0d missed",
-           pair_runs, pair_shared_runs, pair_unclassified, unreachable, missed);
+  $display("%0d runs, %0d in one request, %0d outside the lone delays, %0d meetings not possible, %0d not placed, %0d missed, %0d runs with the L2 out of credits, %0d of them repeated and %0d without the beat beyond the credits",
+           pair_runs, pair_shared_runs, pair_unclassified, unreachable, unplaced, missed,
+           pair_starve_runs, pair_retries, pair_unplaced_runs);
   apb_write(ApbCtrl, 0);
   u_ref.strict_load_errors = 0;
 endtask
