@@ -604,8 +604,14 @@ L2 failed is in no later value, while one that the L2 performed before its respo
 or lost a beat stays in the L2, and later loads and atomics must see it. An atomic with an empty
 mask leaves no value to match, so the model takes the L2's message as that of the oldest
 unclaimed one of its line, opcode and width. It fails the test when a workgroup atomic that may
-have run in place makes this ambiguous. The model also fails a release that completes before the
-response of an earlier returning atomic of its wave.
+have run in place makes this ambiguous. A returning workgroup atomic that leaves its words
+unchanged also fits the write message ahead of it, which may take its version although the atomic
+missed and goes to the L2 in a ``LINK_ATOMIC`` message of its own. When that message finds no
+pending atomic of its class, the model gives it to a workgroup atomic of that class whose words a
+write took, which the L2's operation leaves unchanged, whose own message has not been seen and
+whose response has not returned. Two such atomics leave the owner open, and the model fails the
+test. The model also fails a release that completes before the response of an earlier returning
+atomic of its wave.
 
 Every test runs on both builds and checks each load, atomic return and release completion
 against the reference model, and the test adds the checks given below.
@@ -650,17 +656,20 @@ against the reference model, and the test adds the checks given below.
        to fresh lines. At least four rounds are run, and more until an atomic response has taken
        a beat beyond the credits. The checks of ``overcredit`` apply.
 
-At seed 1 the four tests passed on the small build. On the large build ``amoerr_data``,
-``amoerr_cut`` and ``amoerr_overcredit`` passed, and ``amoerr_mixed`` failed in cycle 4370, where
-the reference model found the block completing returning atomic tag 41 with the error flag
-before the L2 model had performed or failed it. The block was right. A workgroup signed maximum
-that missed left its two words unchanged, so the model matched the write ahead of it (the line's
-write-combining entry) to the atomic's version, and when the atomic's own message was performed
-later the model recorded no owner for its tag. The response was then cut off by an
-acknowledgement of another tag, as the L2 model meant to do, and the block returned the atomic
-with the error flag in its wave's order and reported it on the wave's next release, as the
-interface specification requires. The test is listed as failing until the model records the owner
-of an atomic message whose words were taken by an earlier write.
+At seed 1 ``amoerr_mixed`` had failed on the large build in cycle 4370, where the reference model
+found the block completing returning atomic tag 41 with the error flag before the L2 model had
+performed or failed it (cycle 7524 and tag 42 in a build without coverage instrumentation). The
+block was right. A workgroup signed maximum that missed left its two
+words unchanged, so the model matched the write ahead of it (the line's write-combining entry) to
+the atomic's version, and when the atomic's own message was performed later the model recorded no
+owner for its tag. The response was then cut off by an acknowledgement of another tag, as the L2
+model meant to do, and the block returned the atomic with the error flag in its wave's order and
+reported it on the wave's next release, as the interface specification requires. With the model
+giving such a message its owner as described above, the four tests passed at seed 1 on both
+builds, and ``amoerr_mixed`` passed at seeds 1 to 3 on the small build and at seeds 1 and 3 on
+the large build. At seed 2 on the large build it fails in cycle 6272 on the L2 model's check that
+a write tag (here 0x4e) is not reused while its response is outstanding. That failure has not
+been analysed, and the test stays listed as failing.
 
 Event counter wrap
 ------------------
