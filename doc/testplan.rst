@@ -412,9 +412,10 @@ events met and fails when there were none.
        the writer's release, the release of the store's wave, and the hit, miss, merge and release
        counts.
    * - ``corner_err_pairs``
-     - Every pair of ten error sources: the six front-side causes, each on a store or no-return
-       atomic, a read answered with the error flag, a write acknowledged with it, an
-       acknowledgement of an unknown tag and a lone data beat with a nonzero index. A lone run of
+     - Every pair of eleven error sources: the six front-side causes, each on a store or
+       no-return atomic, a read answered with the error flag, a write acknowledged with it, an
+       acknowledgement of an unknown tag, a lone data beat with a nonzero index and a data beat
+       beyond the credits. A lone run of
        each source gives the cycles from its launch and from its port event to its report, read
        from the rise of ``irq_o``. Each pair is then launched so that the second report comes from
        two cycles before the first to two after. Every run checks that both status bits are set,
@@ -433,8 +434,29 @@ events met and fails when there were none.
        meeting. The test fails when a meeting that the ports allow was not reached. Two beats
        cannot share a cycle, no beat of another response comes inside a data response, and the
        front side takes one request per cycle, so the meetings these rule out are listed in the
-       log. A beat beyond the credits cannot be placed at a chosen cycle by the L2 model, so
-       ``LINK_CREDIT`` is not among the sources.
+       log.
+
+       A beat beyond the credits needs an L2 that holds no response credit, and only the L1
+       decides when it frees buffer space. Every run with ``LINK_CREDIT`` therefore starts with
+       the L2 model holding the reads of ``Mshrs`` less four misses (at most 40) and sending them
+       back to back, while stores to two resident lines take stage A and the data banks, until it
+       has held no credit for four edges. The stores stay in their write-combining entries under
+       the longest ``WC_TIMEOUT``, so they add no acknowledgement, and they leave the front side
+       free in the two edges ahead of a front-side launch. The L2 model sends the beat beyond the
+       credits in the first cycle from the planned one in which it holds no credit and has a beat
+       of a data response to send. Another link source waits for a credit on the starved link,
+       so with one of them the L2 model keeps the order instead. Aimed at or ahead of the other
+       source, the beat beyond the credits is a lone data beat of a tag that nobody holds, sent
+       between responses, and the other source follows at the next credit. Aimed after it, the
+       beat beyond the credits is sent from the aimed number of cycles after the other source's
+       first beat. A run with ``LINK_CREDIT`` that misses the meeting it aimed at is repeated up to
+       three times, one edge later in the starved phase each time. Two link beats one edge apart
+       need the L1 to return a credit, or to return none, in the edge between them, which the L2
+       model cannot choose. A meeting of ``LINK_CREDIT`` with another link source that the runs did
+       not reach is therefore listed in the log as not placed and does not fail the test. So is a
+       run of such a pair in which the L2 model had its credits back before it could send the beat
+       beyond the credits, 400 edges after the other source, and the test then checks nothing
+       more in that run.
    * - ``corner_credit_same_cycle``
      - Misses and stores while the L2 returns request and write-data credits after a fixed delay,
        swept from 0 to 24 cycles and then drawn from 0 to 16. A burst with returns held back gives
@@ -444,13 +466,22 @@ events met and fails when there were none.
        counted at the ports. At the end every credit is back, and with returns held back the L1
        spends exactly ``ReqCredits`` request credits and ``WdCredits`` write-data credits.
 
-On seeds 1 to 3 of both builds, ``corner_err_pairs`` made 303 runs each, 12 of them with two
-causes in one request, and every run came at the cycles that the lone runs predicted. Every source was
-reported two cycles after its port event, so two front-side errors met in one cycle only within
-one request, and two link errors met in one cycle only in the cut-off read. Of the 135 meetings
-of the 45 pairs, 12 cannot occur at the ports (three front-side pairs that cannot share a request,
-and link pairs whose beats would share a cycle or fall inside a data response), and every other
-one was reached.
+On seeds 1 to 3 of both builds, ``corner_err_pairs`` made 374 runs on the large build and 380 on
+the small one, 12 of them with two causes in one request, and every run came at the cycles that
+the lone runs predicted. Every source was reported two cycles after its port event, so two
+front-side errors met in one cycle only within one request, and two link errors met in one cycle
+only in the cut-off read. Of the 165 meetings of the 55 pairs, 17 cannot occur at the ports
+(three front-side pairs that cannot share a request, and link pairs whose beats would share a
+cycle or fall inside a data response). The L2 model ran out of credits in 72 runs on the large
+build and 78 on the small one, and every meeting of ``LINK_CREDIT`` with a front-side source and
+with a clear of ``ERR_STATUS`` was reached, a front-side error in the same cycle being the one
+recorded. With another link source it did not place 5 meetings on the large build and 7 on the
+small one: ``LINK_CREDIT`` one edge before ``LINK_DATA`` and before ``LINK_ACK`` on both builds,
+one edge after ``LINK_ACK``, ``LINK_TAG`` and ``LINK_BEAT`` on both builds, and one edge before
+``LINK_TAG`` and ``LINK_BEAT`` on the small build. In 5 runs on the small build, all with
+``LINK_ACK``, the L2 model had its credits back before it could send the beat beyond the credits.
+Every other meeting was reached. Without instrumentation the test took 10 s on each build before
+``LINK_CREDIT`` was added, and 24 s on the large build and 17 s on the small one after.
 
 The same-cycle runs of seed 1 were one of seven for each link error in ``corner_err_same_cycle``
 on both builds. In ``corner_credit_same_cycle`` a credit came back as the L1 spent its last 115
@@ -590,8 +621,14 @@ L2 failed is in no later value, while one that the L2 performed before its respo
 or lost a beat stays in the L2, and later loads and atomics must see it. An atomic with an empty
 mask leaves no value to match, so the model takes the L2's message as that of the oldest
 unclaimed one of its line, opcode and width. It fails the test when a workgroup atomic that may
-have run in place makes this ambiguous. The model also fails a release that completes before the
-response of an earlier returning atomic of its wave.
+have run in place makes this ambiguous. A returning workgroup atomic that leaves its words
+unchanged also fits the write message ahead of it, which may take its version although the atomic
+missed and goes to the L2 in a ``LINK_ATOMIC`` message of its own. When that message finds no
+pending atomic of its class, the model gives it to a workgroup atomic of that class whose words a
+write took, which the L2's operation leaves unchanged, whose own message has not been seen and
+whose response has not returned. Two such atomics leave the owner open, and the model fails the
+test. The model also fails a release that completes before the response of an earlier returning
+atomic of its wave.
 
 Every test runs on both builds and checks each load, atomic return and release completion
 against the reference model, and the test adds the checks given below.
@@ -636,17 +673,20 @@ against the reference model, and the test adds the checks given below.
        to fresh lines. At least four rounds are run, and more until an atomic response has taken
        a beat beyond the credits. The checks of ``overcredit`` apply.
 
-At seed 1 the four tests passed on the small build. On the large build ``amoerr_data``,
-``amoerr_cut`` and ``amoerr_overcredit`` passed, and ``amoerr_mixed`` failed in cycle 4370, where
-the reference model found the block completing returning atomic tag 41 with the error flag
-before the L2 model had performed or failed it. The block was right. A workgroup signed maximum
-that missed left its two words unchanged, so the model matched the write ahead of it (the line's
-write-combining entry) to the atomic's version, and when the atomic's own message was performed
-later the model recorded no owner for its tag. The response was then cut off by an
-acknowledgement of another tag, as the L2 model meant to do, and the block returned the atomic
-with the error flag in its wave's order and reported it on the wave's next release, as the
-interface specification requires. The test is listed as failing until the model records the owner
-of an atomic message whose words were taken by an earlier write.
+At seed 1 ``amoerr_mixed`` had failed on the large build in cycle 4370, where the reference model
+found the block completing returning atomic tag 41 with the error flag before the L2 model had
+performed or failed it (cycle 7524 and tag 42 in a build without coverage instrumentation). The
+block was right. A workgroup signed maximum that missed left its two
+words unchanged, so the model matched the write ahead of it (the line's write-combining entry) to
+the atomic's version, and when the atomic's own message was performed later the model recorded no
+owner for its tag. The response was then cut off by an acknowledgement of another tag, as the L2
+model meant to do, and the block returned the atomic with the error flag in its wave's order and
+reported it on the wave's next release, as the interface specification requires. With the model
+giving such a message its owner as described above, the four tests passed at seed 1 on both
+builds, and ``amoerr_mixed`` passed at seeds 1 to 3 on the small build and at seeds 1 and 3 on
+the large build. At seed 2 on the large build it fails in cycle 6272 on the L2 model's check that
+a write tag (here 0x4e) is not reused while its response is outstanding. That failure has not
+been analysed, and the test stays listed as failing.
 
 The faults below are deliberate test bugs, planted by hand in a copy of the RTL and never in the
 product, to show that the reference model catches a returning-atomic error that goes wrong. They
