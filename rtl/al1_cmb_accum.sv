@@ -39,33 +39,41 @@ module al1_cmb_accum
     output logic [CmbEntries-1:0] pending_o
 );
 
-  logic                    d_valid_q;
-  logic       [EntryW-1:0] d_entry_q;
-  amo_e                    d_amo_q;
-  logic                    d_wide_q;
-  byte_mask_t              d_mask_q;
-  byte_mask_t              d_prior_q;
-  line_data_t              d_operand_q;
-  logic                    e_valid_q;
-  logic       [EntryW-1:0] e_entry_q;
-  amo_e                    e_amo_q;
-  logic                    e_wide_q;
-  byte_mask_t              e_mask_q;
-  byte_mask_t              e_prior_q;
-  line_data_t              e_operand_q;
-  line_data_t              e_acc_q;
-  logic                    e_bypass_q;
-  line_data_t              result_q;
+  logic                        d_valid_q;
+  logic       [    EntryW-1:0] d_entry_q;
+  amo_e                        d_amo_q;
+  logic                        d_wide_q;
+  byte_mask_t                  d_mask_q;
+  byte_mask_t                  d_prior_q;
+  line_data_t                  d_operand_q;
+  logic                        e_valid_q;
+  logic       [    EntryW-1:0] e_entry_q;
+  amo_e                        e_amo_q;
+  logic                        e_wide_q;
+  byte_mask_t                  e_mask_q;
+  byte_mask_t                  e_prior_q;
+  line_data_t                  e_operand_q;
+  line_data_t                  e_acc_q;
+  logic                        e_bypass_q;
+  line_data_t                  result_q;
+  logic       [CmbEntries-1:0] d_pending_q;
+  logic       [CmbEntries-1:0] e_pending_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      d_valid_q  <= 1'b0;
-      e_valid_q  <= 1'b0;
-      e_bypass_q <= 1'b0;
+      d_valid_q   <= 1'b0;
+      e_valid_q   <= 1'b0;
+      e_bypass_q  <= 1'b0;
+      d_pending_q <= '0;
+      e_pending_q <= '0;
     end else begin
       d_valid_q  <= start_i;
       e_valid_q  <= d_valid_q;
       e_bypass_q <= d_valid_q && e_valid_q && e_entry_q == d_entry_q;
+      for (int unsigned i = 0; i < CmbEntries; i++) begin
+        d_pending_q[i] <= start_i && entry_i == EntryW'(i);
+      end
+      e_pending_q <= d_pending_q;
     end
   end
 
@@ -103,16 +111,16 @@ module al1_cmb_accum
   assign write_valid_o = e_valid_q;
   assign write_index_o = e_entry_q;
 
-  always_comb begin
-    for (int unsigned i = 0; i < CmbEntries; i++) begin
-      pending_o[i] = (d_valid_q && d_entry_q == EntryW'(i)) ||
-          (e_valid_q && e_entry_q == EntryW'(i));
-    end
-  end
+  // kept one-hot in flops, so the write-data channel sees no compare in front of its wait
+  assign pending_o     = d_pending_q | e_pending_q;
 
   `AL1_ASSERT(StartInRange, start_i |-> 32'(entry_i) < CmbEntries)
   `AL1_ASSERT_KNOWN(WriteValidKnown, write_valid_o)
   `AL1_ASSERT_NEVER(BypassWithoutWrite, e_bypass_q && !e_valid_q)
+  `AL1_ASSERT(DPendingOneHot,
+              d_pending_q == (d_valid_q ? CmbEntries'(1) << d_entry_q : CmbEntries'(0)))
+  `AL1_ASSERT(EPendingOneHot,
+              e_pending_q == (e_valid_q ? CmbEntries'(1) << e_entry_q : CmbEntries'(0)))
   `AL1_ASSERT_INIT(EntriesInRange, CmbEntries >= 2 && CmbEntries <= 32)
 
 endmodule
