@@ -85,6 +85,7 @@ module al1_atomic
   line_data_t                  alu_result;
   logic                        acc_write_valid;
   logic       [    EntryW-1:0] acc_write_index;
+  logic       [    EntryW-1:0] wd_entry;
 
   // entry control and returning-atomic tags
   al1_cmb_ctrl #(
@@ -119,6 +120,7 @@ module al1_atomic
       .int_o             (int_o),
       .wd_index_i        (wd_index_i),
       .wd_beat_i         (wd_beat_i),
+      .wd_entry_o        (wd_entry),
       .wd_mask_o         (wd_mask_o),
       .wd_pending_o      (wd_pending_o),
       .wd_take_i         (wd_take_i),
@@ -190,7 +192,7 @@ module al1_atomic
       .write_valid_i(acc_write_valid),
       .write_index_i(acc_write_index),
       .write_data_i (alu_result),
-      .wd_index_i   (wd_index_i),
+      .wd_entry_i   (wd_entry),
       .wd_beat_i    (wd_beat_i),
       .wd_take_i    (wd_take_i),
       .wd_data_o    (wd_data_o)

@@ -47,6 +47,7 @@ module al1_cmb_ctrl
     // write-data mask read by the link
     input  logic [ LinkIdxW-1:0] wd_index_i,
     input  logic [LinkBeatW-1:0] wd_beat_i,
+    output logic [   EntryW-1:0] wd_entry_o,
     output logic [LinkBytes-1:0] wd_mask_o,
     output logic                 wd_pending_o,
     input  logic                 wd_take_i,
@@ -103,6 +104,13 @@ module al1_cmb_ctrl
   logic       [CmbEntries-1:0] match_q;
   logic       [CmbEntries-1:0] amo_match_q;
 
+  // pushed entries in message order
+  logic       [    EntryW-1:0] order_q             [CmbEntries];
+  logic       [    EntryW-1:0] order_read_q;
+  logic       [    EntryW-1:0] order_write_q;
+  logic       [    CountW-1:0] order_count_q;
+  logic       [    EntryW-1:0] send_slot;
+
   // write-data staging
   byte_mask_t                  stage_bytes_q;
   logic                        wd_first;
@@ -152,6 +160,13 @@ module al1_cmb_ctrl
   logic       [CmbEntries-1:0] close_wave;
 
   assign wd_first = wd_take_i && wd_beat_i == '0;
+
+  function automatic logic [EntryW-1:0] order_step(logic [EntryW-1:0] ptr, logic [1:0] step);
+    logic [EntryW+1:0] sum;
+    sum = (EntryW + 2)'(ptr) + (EntryW + 2)'(step);
+    if (sum >= (EntryW + 2)'(CmbEntries)) sum = sum - (EntryW + 2)'(CmbEntries);
+    return sum[EntryW-1:0];
+  endfunction
 
   // entry views from flops
   always_comb begin
@@ -274,7 +289,7 @@ module al1_cmb_ctrl
       if (buffer_full && oldest_open == EntryW'(i)) state_d[i] = CMB_CLOSED;
       if (open_new && free_slot == EntryW'(i)) state_d[i] = c_remote ? CMB_PUSHED : CMB_OPEN;
       if ((push_hit || push_drain) && push_slot == EntryW'(i)) state_d[i] = CMB_PUSHED;
-      if (wd_first && wd_index_i == LinkIdxW'(i)) state_d[i] = CMB_FREE;
+      if (wd_first && send_slot == EntryW'(i)) state_d[i] = CMB_FREE;
     end
   end
 
@@ -348,28 +363,55 @@ module al1_cmb_ctrl
   end
 
   // accumulate: decided at C, entry read at D, combined and written at E
-  assign acc_start_o = merge || open_new;
-  assign acc_entry_o = op_slot;
-  assign acc_prior_o = merge ? bytes_q[hit_slot] : '0;
+  assign acc_start_o      = merge || open_new;
+  assign acc_entry_o      = op_slot;
+  assign acc_prior_o      = merge ? bytes_q[hit_slot] : '0;
+
+  // returning atomics
+  assign a_ret_line_o     = tag_line_q[a_ret_tag_i[TagIdxW-1:0]];
+  assign err_line_o       = tag_line_q[err_tag_i[TagIdxW-1:0]];
+  assign c_ret_slot_o     = tag_slot_q[c_op_i.link_index[TagIdxW-1:0]];
+  assign tag_free_o       = c_valid_i && c_op_i.src == SRC_AMORET;
+  assign tag_free_index_o = c_op_i.link_index;
+
+  // Pushed entries in message order. The link sends write data in request order, and its
+  // requests leave in push order, so the oldest pushed entry is the one it reads next. The read
+  // is then selected from flops here rather than by the link's index, which would make the
+  // link's wait on a data-pending entry a round trip through this unit.
+  logic [1:0] order_pushes;
+
+  assign order_pushes = 2'(c_push_valid_o) + 2'(c_amo_push_valid_o);
+  assign send_slot = order_q[order_read_q];
+  assign wd_entry_o = send_slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_read_q  <= '0;
+      order_write_q <= '0;
+      order_count_q <= '0;
+      for (int unsigned i = 0; i < CmbEntries; i++) order_q[i] <= '0;
+    end else begin
+      if (c_push_valid_o) order_q[order_write_q] <= push_slot;
+      if (c_amo_push_valid_o) begin
+        order_q[order_step(order_write_q, 2'(c_push_valid_o))] <= free_slot;
+      end
+      order_write_q <= order_step(order_write_q, order_pushes);
+      order_read_q  <= order_step(order_read_q, 2'(wd_first));
+      order_count_q <= order_count_q + CountW'(order_pushes) - CountW'(wd_first);
+    end
+  end
 
   // Write-data mask by link beat. The first beat comes from the entry, whose mask is then copied
   // into the staging register and freed, so the entry is reused while the rest is sent.
   always_comb begin
     logic [LinkBeats-1:0][LinkBytes-1:0] masks;
-    logic [   EntryW-1:0]                slot;
-    logic                                pending;
-    slot = wd_index_i[EntryW-1:0];
-    masks = wd_beat_i == '0 ? bytes_q[slot] : stage_bytes_q;
+    masks = wd_beat_i == '0 ? bytes_q[send_slot] : stage_bytes_q;
     wd_mask_o = masks[wd_beat_i[BeatW-1:0]];
-    pending = 1'b0;
-    for (int unsigned i = 0; i < CmbEntries; i++) begin
-      if (slot == EntryW'(i)) pending = acc_pending_i[i];
-    end
-    wd_pending_o = wd_beat_i == '0 && pending;
+    wd_pending_o = wd_beat_i == '0 && acc_pending_i[send_slot];
   end
 
   always_ff @(posedge clk_i) begin
-    if (wd_first) stage_bytes_q <= bytes_q[wd_index_i[EntryW-1:0]];
+    if (wd_first) stage_bytes_q <= bytes_q[send_slot];
   end
 
   // tracking copy of the sent entry
@@ -391,13 +433,6 @@ module al1_cmb_ctrl
     int_o.line = line_q[oldest_closed];
     int_o.set  = int_o.line[SetW-1:0];
   end
-
-  // returning atomics
-  assign a_ret_line_o     = tag_line_q[a_ret_tag_i[TagIdxW-1:0]];
-  assign err_line_o       = tag_line_q[err_tag_i[TagIdxW-1:0]];
-  assign c_ret_slot_o     = tag_slot_q[c_op_i.link_index[TagIdxW-1:0]];
-  assign tag_free_o       = c_valid_i && c_op_i.src == SRC_AMORET;
-  assign tag_free_index_o = c_op_i.link_index;
 
   // events
   perf_event_t perf_d;
@@ -435,7 +470,14 @@ module al1_cmb_ctrl
                            sent_tag_i, sent_entry_i, a_ret_tag_i, err_tag_i};
 
   // checks
-  logic line_dup;
+  logic              line_dup;
+  logic [CountW-1:0] pushed_count;
+
+  always_comb begin
+    pushed_count = '0;
+    for (int unsigned i = 0; i < CmbEntries; i++) pushed_count += CountW'(is_pushed[i]);
+  end
+
 
   always_comb begin
     line_dup = 1'b0;
@@ -466,6 +508,9 @@ module al1_cmb_ctrl
                     (push_hit || push_drain) && !(is_open[push_slot] || is_closed[push_slot]))
   `AL1_ASSERT(WdTakeOnPushed,
               wd_first |-> 32'(wd_index_i) < CmbEntries && is_pushed[wd_index_i[EntryW-1:0]])
+  `AL1_ASSERT(WdTakeInOrder, wd_first |-> order_count_q != '0 && wd_index_i == LinkIdxW'(send_slot))
+  `AL1_ASSERT(OrderHoldsPushed, order_count_q == pushed_count)
+  `AL1_ASSERT(OrderHeadPushed, order_count_q != '0 |-> is_pushed[send_slot])
   `AL1_ASSERT_NEVER(WdTakeWhilePending, wd_take_i && wd_pending_o)
   `AL1_ASSERT(
       SentOnPushed,

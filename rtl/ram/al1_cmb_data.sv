@@ -21,7 +21,7 @@ module al1_cmb_data
     input line_data_t              write_data_i,
 
     // write data read by the link
-    input  logic [ LinkIdxW-1:0] wd_index_i,
+    input  logic [   EntryW-1:0] wd_entry_i,
     input  logic [LinkBeatW-1:0] wd_beat_i,
     input  logic                 wd_take_i,
     output logic [ LinkBits-1:0] wd_data_o
@@ -37,7 +37,7 @@ module al1_cmb_data
   logic       [    EntryW-1:0] wd_slot;
   logic                        wd_first;
 
-  assign wd_slot = wd_index_i[EntryW-1:0];
+  assign wd_slot = wd_entry_i;
   assign wd_first = wd_take_i && wd_beat_i == '0;
 
   // accumulate port
@@ -59,11 +59,8 @@ module al1_cmb_data
     if (wd_first) stage_data_q <= data_q[wd_slot];
   end
 
-  logic unused_index;
-  assign unused_index = ^wd_index_i;
-
   `AL1_ASSERT(WriteInRange, write_valid_i |-> 32'(write_index_i) < CmbEntries)
-  `AL1_ASSERT(SendInRange, wd_first |-> 32'(wd_index_i) < CmbEntries)
+  `AL1_ASSERT(SendInRange, wd_first |-> 32'(wd_entry_i) < CmbEntries)
   // the link waits while an entry is data-pending, so it never copies a line being written
   `AL1_ASSERT_NEVER(SendOfWritten, wd_first && write_valid_i && write_index_i == wd_slot)
   `AL1_ASSERT_INIT(EntriesInRange, CmbEntries >= 2 && CmbEntries <= 32)
