@@ -90,6 +90,7 @@ module al1_cmb_ctrl
   // entries
   cmb_state_e                  state_q             [CmbEntries];
   cmb_state_e                  state_d             [CmbEntries];
+  cmb_state_e                  state_kept          [CmbEntries];
   line_addr_t                  line_q              [CmbEntries];
   amo_e                        amo_q               [CmbEntries];
   logic                        wide_q              [CmbEntries];
@@ -281,15 +282,18 @@ module al1_cmb_ctrl
     c_amo_push_o.wave     = c_op_i.wave;
   end
 
-  // entry states
+  // Entry states. The free of a sent entry is kept apart because it waits on the link's take,
+  // and the age, which restarts on every other change, must not.
   always_comb begin
     for (int unsigned i = 0; i < CmbEntries; i++) begin
-      state_d[i] = state_q[i];
-      if (is_open[i] && (age_q[i] >= ctrl_i.cmb_timeout || close_wave[i])) state_d[i] = CMB_CLOSED;
-      if (buffer_full && oldest_open == EntryW'(i)) state_d[i] = CMB_CLOSED;
-      if (open_new && free_slot == EntryW'(i)) state_d[i] = c_remote ? CMB_PUSHED : CMB_OPEN;
-      if ((push_hit || push_drain) && push_slot == EntryW'(i)) state_d[i] = CMB_PUSHED;
-      if (wd_first && send_slot == EntryW'(i)) state_d[i] = CMB_FREE;
+      state_kept[i] = state_q[i];
+      if (is_open[i] && (age_q[i] >= ctrl_i.cmb_timeout || close_wave[i])) begin
+        state_kept[i] = CMB_CLOSED;
+      end
+      if (buffer_full && oldest_open == EntryW'(i)) state_kept[i] = CMB_CLOSED;
+      if (open_new && free_slot == EntryW'(i)) state_kept[i] = c_remote ? CMB_PUSHED : CMB_OPEN;
+      if ((push_hit || push_drain) && push_slot == EntryW'(i)) state_kept[i] = CMB_PUSHED;
+      state_d[i] = wd_first && send_slot == EntryW'(i) ? CMB_FREE : state_kept[i];
     end
   end
 
@@ -322,9 +326,10 @@ module al1_cmb_ctrl
         end
       end
 
+      // the age of a free entry is unused and restarts when the entry opens
       for (int unsigned i = 0; i < CmbEntries; i++) begin
         state_q[i] <= state_d[i];
-        if (state_d[i] != state_q[i]) age_q[i] <= '0;
+        if (state_kept[i] != state_q[i]) age_q[i] <= '0;
         else if (age_q[i] != '1) age_q[i] <= age_q[i] + 1'b1;
       end
 
