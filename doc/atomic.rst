@@ -45,8 +45,8 @@ ALU is another instance of the lane ALU ``al1_amo_alu``, inside ``al1_data_banks
      - ``al1_cmb_ctrl``
      - Entry control: states, line, opcode, width, valid bytes, waves, phases, return slot, age
        and age order of every entry, the reservation count, the line and opcode matches made at
-       T, the stage C rules and pushes, the drain, the write-data mask with its staging register,
-       the returning-atomic tag table and the events.
+       T, the stage C rules and pushes, the drain, the order of pushed entries, the write-data
+       mask with its staging register, the returning-atomic tag table and the events.
    * - ``u_accum``
      - ``al1_cmb_accum``
      - Accumulate stage: the D and E registers of a merge or open and the bypass register.
@@ -155,6 +155,15 @@ At most one unpushed entry (open or closed) exists per line across the write-com
 the combining buffer. A pushed entry leaves the line lookup and keeps its data until the link sends
 its first write-data beat. In that cycle the whole line and its valid bytes are copied into a
 one-line staging register, from which the remaining beats are sent, and the entry is free.
+
+Pushed entries are kept in a FIFO of entry numbers in push order, the flush port before the read
+port in one cycle. The outbound queue sends requests in push order and the link sends write data
+in request order, so the link always reads the oldest pushed entry. The write-data read, the
+staging copy, the free and ``wd_pending_o`` are selected by the head of this FIFO, which is a
+register, and ``wd_index_i`` is only checked against it. The link's wait on a data-pending entry
+therefore needs no round trip through the unit in the cycle. An entry's age restarts on every
+state change except the free on the first write-data beat, because the age of a free entry is not
+used and the link's take would otherwise reach every age register.
 
 Every legal front atomic reserves one entry at A and gives the reservation back at its C. The
 reservation is available when the free entries, plus the one given back by the atomic at C in the
@@ -294,13 +303,16 @@ Unit ports (``al1_atomic``)
      - Combining drain offered to A.
    * - ``wd_index_i``, ``wd_beat_i``
      - in
-     - Entry and link beat read by the link.
+     - Entry and link beat read by the link. The entry must be the oldest pushed entry, and
+       ``wd_index_i`` is used by assertions only.
    * - ``wd_data_o``, ``wd_mask_o``
      - out
-     - Data and valid bytes of that beat (combinational).
+     - Data and valid bytes of that beat of the oldest pushed entry (combinational from
+       registers).
    * - ``wd_pending_o``
      - out
-     - Beat 0 is selected and the entry selected by ``wd_index_i`` is data-pending.
+     - Beat 0 is selected and the oldest pushed entry is data-pending (combinational from
+       registers and ``wd_beat_i``).
    * - ``wd_take_i``
      - in
      - The link sends the selected beat of a combining entry in this cycle. On beat 0 the line is
@@ -352,6 +364,9 @@ mask and operand come straight from the operation at C.
    * - ``acc_pending_i[CmbEntries]``
      - in
      - Entries with an operation at D or E, which gives ``wd_pending_o``.
+   * - ``wd_entry_o``
+     - out
+     - Oldest pushed entry, whose data the link reads next.
 
 .. list-table:: ``al1_cmb_accum`` ports
    :header-rows: 1
@@ -383,7 +398,7 @@ mask and operand come straight from the operation at C.
      - The ALU result is written into this entry at the end of E.
    * - ``pending_o[CmbEntries]``
      - out
-     - Entries with an operation at D or E.
+     - Entries with an operation at D or E, one-hot registers of each stage.
 
 A line read at D while the operation ahead writes the same entry at E is the old line. The E
 result is then taken from the bypass register, which holds the last result written.
@@ -401,7 +416,10 @@ result is then taken from the bypass register, which holds the last result writt
    * - ``write_valid_i``, ``write_index_i``, ``write_data_i``
      - in
      - Line write at the clock edge, from the accumulate stage and the lane ALU.
-   * - ``wd_index_i``, ``wd_beat_i``, ``wd_take_i``
+   * - ``wd_entry_i``
+     - in
+     - ``wd_entry_o`` of the control.
+   * - ``wd_beat_i``, ``wd_take_i``
      - in
      - Write-data read of the link, as at the unit's ports.
    * - ``wd_data_o``
