@@ -145,11 +145,33 @@ An open entry is closed by:
 - its timeout: the age reaches ``CTRL.cmb_timeout`` (reset value 64).
 
 A closed entry is pushed by the C-stage operation that meets it or by the combining drain, an
-internal operation (``SRC_CMB_DRAIN``) that pushes the oldest closed entry. The drain is offered
-whenever a closed entry exists and becomes urgent when a closed entry has waited more than 16
-cycles or no entry is left to reserve. It shares the internal-operation port of stage A with the
-store path: urgent store-path work goes first, then an urgent combining drain, then background
-store-path work, then a background combining drain.
+internal operation (``SRC_CMB_DRAIN``) that pushes the oldest closed entry at its C. The drain is
+offered while more entries are closed than drains are in flight between A and C, and it becomes
+urgent when a closed entry has waited more than 16 cycles or no entry is left to reserve. It
+shares the internal-operation port of stage A with the store path: urgent store-path work goes
+first, then an urgent combining drain, then background store-path work, then a background
+combining drain.
+
+The drain request (``int_valid_o``, ``int_urgent_o`` and the line in ``int_o``) leaves the unit
+from registers, so that the entry states are not on the path of the arbiter at A. Each cycle the
+request for the next cycle is formed from the entries that are certain to be closed then: every
+closed entry and every open entry closing in this cycle, less the entry that the drain at C pushes
+and any entry whose line the operation at C meets with a load, store or atomic, which pushes a
+closed entry. The in-flight count is that of the next cycle, with the drain at C taken off and
+the drain taken at A in this cycle added, so a request is never offered for an entry that another
+drain will push. The line is that of the oldest of these entries. The request can lag the entry
+states by one cycle in two cases, and never leads them:
+
+- an entry that closes while the operation at C meets its line is counted a cycle later, because
+  whether that operation pushes it depends on the in-place decision of the tag lookup,
+- urgency for a full buffer compares the free and reserved entries of the present cycle.
+
+The waiting time of a closed entry is exact, so a drain is urgent in the first cycle after the
+entry has waited more than 16 cycles, as before. A request taken at A always names a closed entry.
+Between A and C that entry can still be pushed by a load, store or atomic of its line, and more
+entries can close. The drain at C therefore does not look at the line it carried: it pushes the
+oldest entry closed at that time, or nothing if none is left. The outbound queue places it
+reserved at A are given back at C either way.
 
 At most one unpushed entry (open or closed) exists per line across the write-combining buffer and
 the combining buffer. A pushed entry leaves the line lookup and keeps its data until the link sends
@@ -300,7 +322,7 @@ Unit ports (``al1_atomic``)
      - The wave of the operation at C joins a combining entry (counted in its phase).
    * - ``int_valid_o``, ``int_urgent_o``, ``int_ready_i``, ``int_o``
      - both
-     - Combining drain offered to A.
+     - Combining drain offered to A, from registers.
    * - ``wd_index_i``, ``wd_beat_i``
      - in
      - Entry and link beat read by the link. The entry must be the oldest pushed entry, and

@@ -423,20 +423,79 @@ module al1_cmb_ctrl
   assign sent_waves_o  = waves_q[sent_entry_i.index[EntryW-1:0]];
   assign sent_phases_o = phases_q[sent_entry_i.index[EntryW-1:0]];
 
-  // combining drain
-  logic drain_valid;
-  logic drain_urgent;
+  // Combining drain, offered from flops. The request for the next cycle counts the entries that
+  // are certain to be closed then: closed or closing now, and not pushed by the operation at C.
+  // An entry that closes while an operation at C meets its line is left out for one cycle,
+  // because whether that operation pushes it depends on the in-place decision. The drain at C
+  // still pushes whatever entry is oldest and closed by then.
+  localparam int unsigned DrainCountW = (CountW > InFlightW ? CountW : InFlightW) + 1;
 
-  assign drain_valid  = closed_count > CountW'(drains_q);
-  assign drain_urgent = |is_stale || free_count_q <= reserved_q;
-  assign int_valid_o  = drain_valid;
-  assign int_urgent_o = drain_valid && drain_urgent;
+  logic                         c_pushes_line;
+  logic       [ CmbEntries-1:0] closing;
+  logic       [ CmbEntries-1:0] closed_next;
+  logic       [ CmbEntries-1:0] stale_next;
+  logic       [     CountW-1:0] closed_next_count;
+  logic       [     EntryW-1:0] drain_slot;
+  logic       [DrainCountW-1:0] drain_have;
+  logic                         drain_stay;
+  logic                         drain_taken;
+  logic                         drain_next;
+  logic                         drain_urgent;
+  logic                         drain_valid_q;
+  logic                         drain_urgent_q;
+  line_addr_t                   drain_line_q;
+
+  always_comb begin
+    c_pushes_line = c_legal && c_op_i.op inside {OP_LOAD, OP_STORE, OP_ATOMIC};
+    closed_next_count = '0;
+    for (int unsigned i = 0; i < CmbEntries; i++) begin
+      closing[i] = is_open[i] && (age_q[i] >= ctrl_i.cmb_timeout || close_wave[i] ||
+                                  (buffer_full && oldest_open == EntryW'(i)));
+      closed_next[i] = (is_closed[i] || closing[i]) && !(c_pushes_line && line_hit[i]) &&
+          !(push_drain && oldest_closed == EntryW'(i));
+      stale_next[i] = closed_next[i] && is_closed[i] && age_q[i] >= AgeW'(DrainPatience);
+      closed_next_count += CountW'(closed_next[i]);
+    end
+
+    drain_slot = '0;
+    for (int unsigned i = 0; i < CmbEntries; i++) begin
+      if (closed_next[i] && !(|(closed_next & ~older_q[i] & ~(CmbEntries'(1) << i)))) begin
+        drain_slot = EntryW'(i);
+      end
+    end
+
+    // drains in flight next cycle are drains_q, less the one at C, plus the one taken now
+    drain_have   = DrainCountW'(closed_next_count) + DrainCountW'(c_drain);
+    drain_stay   = drain_have > DrainCountW'(drains_q);
+    drain_taken  = drain_have > DrainCountW'(drains_q) + DrainCountW'(1);
+    drain_next   = int_ready_i ? drain_taken : drain_stay;
+    // a full buffer is judged on this cycle's counts, so its urgency can lag by one cycle
+    drain_urgent = |stale_next || free_count_q <= reserved_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_valid_q  <= 1'b0;
+      drain_urgent_q <= 1'b0;
+    end else begin
+      drain_valid_q  <= drain_next;
+      drain_urgent_q <= drain_next && drain_urgent;
+    end
+  end
+
+  // a closed entry keeps its line until it is freed
+  always_ff @(posedge clk_i) begin
+    drain_line_q <= line_q[drain_slot];
+  end
+
+  assign int_valid_o  = drain_valid_q;
+  assign int_urgent_o = drain_urgent_q;
 
   always_comb begin
     int_o      = '0;
     int_o.src  = SRC_CMB_DRAIN;
-    int_o.line = line_q[oldest_closed];
-    int_o.set  = int_o.line[SetW-1:0];
+    int_o.line = drain_line_q;
+    int_o.set  = drain_line_q[SetW-1:0];
   end
 
   // events
@@ -477,12 +536,24 @@ module al1_cmb_ctrl
   // checks
   logic              line_dup;
   logic [CountW-1:0] pushed_count;
+  logic              drain_exact_q;
+  logic [EntryW-1:0] drain_slot_q;
 
   always_comb begin
     pushed_count = '0;
     for (int unsigned i = 0; i < CmbEntries; i++) pushed_count += CountW'(is_pushed[i]);
   end
 
+  // the request is the count of closed entries exactly unless a closing entry met the op at C
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_exact_q <= 1'b0;
+      drain_slot_q  <= '0;
+    end else begin
+      drain_exact_q <= !(c_pushes_line && |(closing & line_hit));
+      drain_slot_q  <= drain_slot;
+    end
+  end
 
   always_comb begin
     line_dup = 1'b0;
@@ -508,6 +579,12 @@ module al1_cmb_ctrl
   `AL1_ASSERT_NEVER(DrainUnderflow, c_drain && drains_q == '0)
   `AL1_ASSERT_NEVER(DrainsOverflow, int_ready_i && drains_q == '1)
   `AL1_ASSERT_NEVER(ReadyWithoutValid, int_ready_i && !int_valid_o)
+  `AL1_ASSERT(DrainNamesClosed,
+              int_ready_i |-> is_closed[drain_slot_q] && drain_line_q == line_q[drain_slot_q])
+  `AL1_ASSERT(DrainWithinClosed, int_valid_o |-> closed_count > CountW'(drains_q))
+  `AL1_ASSERT(DrainExact, drain_exact_q |-> int_valid_o == (closed_count > CountW'(drains_q)))
+  `AL1_ASSERT(DrainUrgentWhenStale, int_valid_o && |is_stale |-> int_urgent_o)
+  `AL1_ASSERT(DrainUrgentValid, int_urgent_o |-> int_valid_o)
   `AL1_ASSERT_NEVER(MergeIntoClosed, merge && !is_open[hit_slot])
   `AL1_ASSERT_NEVER(PushOfPushed,
                     (push_hit || push_drain) && !(is_open[push_slot] || is_closed[push_slot]))
