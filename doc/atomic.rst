@@ -158,8 +158,8 @@ request for the next cycle is formed from the entries that are certain to be clo
 closed entry and every open entry closing in this cycle, less the entry that the drain at C pushes
 and any entry whose line the operation at C meets with a load, store or atomic, which pushes a
 closed entry. The in-flight count is that of the next cycle, with the drain at C taken off and
-the drain taken at A in this cycle added, so a request is never offered for an entry that another
-drain will push. The line is that of the oldest of these entries. The request can lag the entry
+the drain taken at A in this cycle added, so a request never asks for more drains than there are
+closed entries. The line is that of the oldest of these entries. The request can lag the entry
 states by one cycle in two cases, and never leads them:
 
 - an entry that closes while the operation at C meets its line is counted a cycle later, because
