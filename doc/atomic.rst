@@ -45,8 +45,8 @@ ALU is another instance of the lane ALU ``al1_amo_alu``, inside ``al1_data_banks
      - ``al1_cmb_ctrl``
      - Entry control: states, line, opcode, width, valid bytes, waves, phases, return slot, age
        and age order of every entry, the reservation count, the line and opcode matches made at
-       T, the stage C rules and pushes, the drain, the write-data mask with its staging register,
-       the returning-atomic tag table and the events.
+       T, the stage C rules and pushes, the drain, the order of pushed entries, the write-data
+       mask with its staging register, the returning-atomic tag table and the events.
    * - ``u_accum``
      - ``al1_cmb_accum``
      - Accumulate stage: the D and E registers of a merge or open and the bypass register.
@@ -145,16 +145,47 @@ An open entry is closed by:
 - its timeout: the age reaches ``CTRL.cmb_timeout`` (reset value 64).
 
 A closed entry is pushed by the C-stage operation that meets it or by the combining drain, an
-internal operation (``SRC_CMB_DRAIN``) that pushes the oldest closed entry. The drain is offered
-whenever a closed entry exists and becomes urgent when a closed entry has waited more than 16
-cycles or no entry is left to reserve. It shares the internal-operation port of stage A with the
-store path: urgent store-path work goes first, then an urgent combining drain, then background
-store-path work, then a background combining drain.
+internal operation (``SRC_CMB_DRAIN``) that pushes the oldest closed entry at its C. The drain is
+offered while more entries are closed than drains are in flight between A and C, and it becomes
+urgent when a closed entry has waited more than 16 cycles or no entry is left to reserve. It
+shares the internal-operation port of stage A with the store path: urgent store-path work goes
+first, then an urgent combining drain, then background store-path work, then a background
+combining drain.
+
+The drain request (``int_valid_o``, ``int_urgent_o`` and the line in ``int_o``) leaves the unit
+from registers, so that the entry states are not on the path of the arbiter at A. Each cycle the
+request for the next cycle is formed from the entries that are certain to be closed then: every
+closed entry and every open entry closing in this cycle, less the entry that the drain at C pushes
+and any entry whose line the operation at C meets with a load, store or atomic, which pushes a
+closed entry. The in-flight count is that of the next cycle, with the drain at C taken off and
+the drain taken at A in this cycle added, so a request never asks for more drains than there are
+closed entries. The line is that of the oldest of these entries. The request can lag the entry
+states by one cycle in two cases, and never leads them:
+
+- an entry that closes while the operation at C meets its line is counted a cycle later, because
+  whether that operation pushes it depends on the in-place decision of the tag lookup,
+- urgency for a full buffer compares the free and reserved entries of the present cycle.
+
+The waiting time of a closed entry is exact, so a drain is urgent in the first cycle after the
+entry has waited more than 16 cycles, as before. A request taken at A always names a closed entry.
+Between A and C that entry can still be pushed by a load, store or atomic of its line, and more
+entries can close. The drain at C therefore does not look at the line it carried: it pushes the
+oldest entry closed at that time, or nothing if none is left. The outbound queue places it
+reserved at A are given back at C either way.
 
 At most one unpushed entry (open or closed) exists per line across the write-combining buffer and
 the combining buffer. A pushed entry leaves the line lookup and keeps its data until the link sends
 its first write-data beat. In that cycle the whole line and its valid bytes are copied into a
 one-line staging register, from which the remaining beats are sent, and the entry is free.
+
+Pushed entries are kept in a FIFO of entry numbers in push order, the flush port before the read
+port in one cycle. The outbound queue sends requests in push order and the link sends write data
+in request order, so the link always reads the oldest pushed entry. The write-data read, the
+staging copy, the free and ``wd_pending_o`` are selected by the head of this FIFO, which is a
+register, and ``wd_index_i`` is only checked against it. The link's wait on a data-pending entry
+therefore needs no round trip through the unit in the cycle. An entry's age restarts on every
+state change except the free on the first write-data beat, because the age of a free entry is not
+used and the link's take would otherwise reach every age register.
 
 Every legal front atomic reserves one entry at A and gives the reservation back at its C. The
 reservation is available when the free entries, plus the one given back by the atomic at C in the
@@ -291,16 +322,19 @@ Unit ports (``al1_atomic``)
      - The wave of the operation at C joins a combining entry (counted in its phase).
    * - ``int_valid_o``, ``int_urgent_o``, ``int_ready_i``, ``int_o``
      - both
-     - Combining drain offered to A.
+     - Combining drain offered to A, from registers.
    * - ``wd_index_i``, ``wd_beat_i``
      - in
-     - Entry and link beat read by the link.
+     - Entry and link beat read by the link. The entry must be the oldest pushed entry, and
+       ``wd_index_i`` is used by assertions only.
    * - ``wd_data_o``, ``wd_mask_o``
      - out
-     - Data and valid bytes of that beat (combinational).
+     - Data and valid bytes of that beat of the oldest pushed entry (combinational from
+       registers).
    * - ``wd_pending_o``
      - out
-     - Beat 0 is selected and the entry selected by ``wd_index_i`` is data-pending.
+     - Beat 0 is selected and the oldest pushed entry is data-pending (combinational from
+       registers and ``wd_beat_i``).
    * - ``wd_take_i``
      - in
      - The link sends the selected beat of a combining entry in this cycle. On beat 0 the line is
@@ -352,6 +386,9 @@ mask and operand come straight from the operation at C.
    * - ``acc_pending_i[CmbEntries]``
      - in
      - Entries with an operation at D or E, which gives ``wd_pending_o``.
+   * - ``wd_entry_o``
+     - out
+     - Oldest pushed entry, whose data the link reads next.
 
 .. list-table:: ``al1_cmb_accum`` ports
    :header-rows: 1
@@ -383,7 +420,7 @@ mask and operand come straight from the operation at C.
      - The ALU result is written into this entry at the end of E.
    * - ``pending_o[CmbEntries]``
      - out
-     - Entries with an operation at D or E.
+     - Entries with an operation at D or E, one-hot registers of each stage.
 
 A line read at D while the operation ahead writes the same entry at E is the old line. The E
 result is then taken from the bypass register, which holds the last result written.
@@ -401,7 +438,10 @@ result is then taken from the bypass register, which holds the last result writt
    * - ``write_valid_i``, ``write_index_i``, ``write_data_i``
      - in
      - Line write at the clock edge, from the accumulate stage and the lane ALU.
-   * - ``wd_index_i``, ``wd_beat_i``, ``wd_take_i``
+   * - ``wd_entry_i``
+     - in
+     - ``wd_entry_o`` of the control.
+   * - ``wd_beat_i``, ``wd_take_i``
      - in
      - Write-data read of the link, as at the unit's ports.
    * - ``wd_data_o``

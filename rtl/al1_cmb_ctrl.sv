@@ -47,6 +47,7 @@ module al1_cmb_ctrl
     // write-data mask read by the link
     input  logic [ LinkIdxW-1:0] wd_index_i,
     input  logic [LinkBeatW-1:0] wd_beat_i,
+    output logic [   EntryW-1:0] wd_entry_o,
     output logic [LinkBytes-1:0] wd_mask_o,
     output logic                 wd_pending_o,
     input  logic                 wd_take_i,
@@ -89,6 +90,7 @@ module al1_cmb_ctrl
   // entries
   cmb_state_e                  state_q             [CmbEntries];
   cmb_state_e                  state_d             [CmbEntries];
+  cmb_state_e                  state_kept          [CmbEntries];
   line_addr_t                  line_q              [CmbEntries];
   amo_e                        amo_q               [CmbEntries];
   logic                        wide_q              [CmbEntries];
@@ -102,6 +104,13 @@ module al1_cmb_ctrl
   logic       [ InFlightW-1:0] drains_q;
   logic       [CmbEntries-1:0] match_q;
   logic       [CmbEntries-1:0] amo_match_q;
+
+  // pushed entries in message order
+  logic       [    EntryW-1:0] order_q             [CmbEntries];
+  logic       [    EntryW-1:0] order_read_q;
+  logic       [    EntryW-1:0] order_write_q;
+  logic       [    CountW-1:0] order_count_q;
+  logic       [    EntryW-1:0] send_slot;
 
   // write-data staging
   byte_mask_t                  stage_bytes_q;
@@ -152,6 +161,13 @@ module al1_cmb_ctrl
   logic       [CmbEntries-1:0] close_wave;
 
   assign wd_first = wd_take_i && wd_beat_i == '0;
+
+  function automatic logic [EntryW-1:0] order_step(logic [EntryW-1:0] ptr, logic [1:0] step);
+    logic [EntryW+1:0] sum;
+    sum = (EntryW + 2)'(ptr) + (EntryW + 2)'(step);
+    if (sum >= (EntryW + 2)'(CmbEntries)) sum = sum - (EntryW + 2)'(CmbEntries);
+    return sum[EntryW-1:0];
+  endfunction
 
   // entry views from flops
   always_comb begin
@@ -266,15 +282,18 @@ module al1_cmb_ctrl
     c_amo_push_o.wave     = c_op_i.wave;
   end
 
-  // entry states
+  // Entry states. The free of a sent entry is kept apart because it waits on the link's take,
+  // and the age, which restarts on every other change, must not.
   always_comb begin
     for (int unsigned i = 0; i < CmbEntries; i++) begin
-      state_d[i] = state_q[i];
-      if (is_open[i] && (age_q[i] >= ctrl_i.cmb_timeout || close_wave[i])) state_d[i] = CMB_CLOSED;
-      if (buffer_full && oldest_open == EntryW'(i)) state_d[i] = CMB_CLOSED;
-      if (open_new && free_slot == EntryW'(i)) state_d[i] = c_remote ? CMB_PUSHED : CMB_OPEN;
-      if ((push_hit || push_drain) && push_slot == EntryW'(i)) state_d[i] = CMB_PUSHED;
-      if (wd_first && wd_index_i == LinkIdxW'(i)) state_d[i] = CMB_FREE;
+      state_kept[i] = state_q[i];
+      if (is_open[i] && (age_q[i] >= ctrl_i.cmb_timeout || close_wave[i])) begin
+        state_kept[i] = CMB_CLOSED;
+      end
+      if (buffer_full && oldest_open == EntryW'(i)) state_kept[i] = CMB_CLOSED;
+      if (open_new && free_slot == EntryW'(i)) state_kept[i] = c_remote ? CMB_PUSHED : CMB_OPEN;
+      if ((push_hit || push_drain) && push_slot == EntryW'(i)) state_kept[i] = CMB_PUSHED;
+      state_d[i] = wd_first && send_slot == EntryW'(i) ? CMB_FREE : state_kept[i];
     end
   end
 
@@ -307,9 +326,10 @@ module al1_cmb_ctrl
         end
       end
 
+      // the age of a free entry is unused and restarts when the entry opens
       for (int unsigned i = 0; i < CmbEntries; i++) begin
         state_q[i] <= state_d[i];
-        if (state_d[i] != state_q[i]) age_q[i] <= '0;
+        if (state_kept[i] != state_q[i]) age_q[i] <= '0;
         else if (age_q[i] != '1) age_q[i] <= age_q[i] + 1'b1;
       end
 
@@ -348,49 +368,9 @@ module al1_cmb_ctrl
   end
 
   // accumulate: decided at C, entry read at D, combined and written at E
-  assign acc_start_o = merge || open_new;
-  assign acc_entry_o = op_slot;
-  assign acc_prior_o = merge ? bytes_q[hit_slot] : '0;
-
-  // Write-data mask by link beat. The first beat comes from the entry, whose mask is then copied
-  // into the staging register and freed, so the entry is reused while the rest is sent.
-  always_comb begin
-    logic [LinkBeats-1:0][LinkBytes-1:0] masks;
-    logic [   EntryW-1:0]                slot;
-    logic                                pending;
-    slot = wd_index_i[EntryW-1:0];
-    masks = wd_beat_i == '0 ? bytes_q[slot] : stage_bytes_q;
-    wd_mask_o = masks[wd_beat_i[BeatW-1:0]];
-    pending = 1'b0;
-    for (int unsigned i = 0; i < CmbEntries; i++) begin
-      if (slot == EntryW'(i)) pending = acc_pending_i[i];
-    end
-    wd_pending_o = wd_beat_i == '0 && pending;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (wd_first) stage_bytes_q <= bytes_q[wd_index_i[EntryW-1:0]];
-  end
-
-  // tracking copy of the sent entry
-  assign sent_waves_o  = waves_q[sent_entry_i.index[EntryW-1:0]];
-  assign sent_phases_o = phases_q[sent_entry_i.index[EntryW-1:0]];
-
-  // combining drain
-  logic drain_valid;
-  logic drain_urgent;
-
-  assign drain_valid  = closed_count > CountW'(drains_q);
-  assign drain_urgent = |is_stale || free_count_q <= reserved_q;
-  assign int_valid_o  = drain_valid;
-  assign int_urgent_o = drain_valid && drain_urgent;
-
-  always_comb begin
-    int_o      = '0;
-    int_o.src  = SRC_CMB_DRAIN;
-    int_o.line = line_q[oldest_closed];
-    int_o.set  = int_o.line[SetW-1:0];
-  end
+  assign acc_start_o      = merge || open_new;
+  assign acc_entry_o      = op_slot;
+  assign acc_prior_o      = merge ? bytes_q[hit_slot] : '0;
 
   // returning atomics
   assign a_ret_line_o     = tag_line_q[a_ret_tag_i[TagIdxW-1:0]];
@@ -398,6 +378,125 @@ module al1_cmb_ctrl
   assign c_ret_slot_o     = tag_slot_q[c_op_i.link_index[TagIdxW-1:0]];
   assign tag_free_o       = c_valid_i && c_op_i.src == SRC_AMORET;
   assign tag_free_index_o = c_op_i.link_index;
+
+  // Pushed entries in message order. The link sends write data in request order, and its
+  // requests leave in push order, so the oldest pushed entry is the one it reads next. The read
+  // is then selected from flops here rather than by the link's index, which would make the
+  // link's wait on a data-pending entry a round trip through this unit.
+  logic [1:0] order_pushes;
+
+  assign order_pushes = 2'(c_push_valid_o) + 2'(c_amo_push_valid_o);
+  assign send_slot = order_q[order_read_q];
+  assign wd_entry_o = send_slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_read_q  <= '0;
+      order_write_q <= '0;
+      order_count_q <= '0;
+      for (int unsigned i = 0; i < CmbEntries; i++) order_q[i] <= '0;
+    end else begin
+      if (c_push_valid_o) order_q[order_write_q] <= push_slot;
+      if (c_amo_push_valid_o) begin
+        order_q[order_step(order_write_q, 2'(c_push_valid_o))] <= free_slot;
+      end
+      order_write_q <= order_step(order_write_q, order_pushes);
+      order_read_q  <= order_step(order_read_q, 2'(wd_first));
+      order_count_q <= order_count_q + CountW'(order_pushes) - CountW'(wd_first);
+    end
+  end
+
+  // Write-data mask by link beat. The first beat comes from the entry, whose mask is then copied
+  // into the staging register and freed, so the entry is reused while the rest is sent.
+  always_comb begin
+    logic [LinkBeats-1:0][LinkBytes-1:0] masks;
+    masks = wd_beat_i == '0 ? bytes_q[send_slot] : stage_bytes_q;
+    wd_mask_o = masks[wd_beat_i[BeatW-1:0]];
+    wd_pending_o = wd_beat_i == '0 && acc_pending_i[send_slot];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wd_first) stage_bytes_q <= bytes_q[send_slot];
+  end
+
+  // tracking copy of the sent entry
+  assign sent_waves_o  = waves_q[sent_entry_i.index[EntryW-1:0]];
+  assign sent_phases_o = phases_q[sent_entry_i.index[EntryW-1:0]];
+
+  // Combining drain, offered from flops. The request for the next cycle counts the entries that
+  // are certain to be closed then: closed or closing now, and not pushed by the operation at C.
+  // An entry that closes while an operation at C meets its line is left out for one cycle,
+  // because whether that operation pushes it depends on the in-place decision. The drain at C
+  // still pushes whatever entry is oldest and closed by then.
+  localparam int unsigned DrainCountW = (CountW > InFlightW ? CountW : InFlightW) + 1;
+
+  logic                         c_pushes_line;
+  logic       [ CmbEntries-1:0] closing;
+  logic       [ CmbEntries-1:0] closed_next;
+  logic       [ CmbEntries-1:0] stale_next;
+  logic       [     CountW-1:0] closed_next_count;
+  logic       [     EntryW-1:0] drain_slot;
+  logic       [DrainCountW-1:0] drain_have;
+  logic                         drain_stay;
+  logic                         drain_taken;
+  logic                         drain_next;
+  logic                         drain_urgent;
+  logic                         drain_valid_q;
+  logic                         drain_urgent_q;
+  line_addr_t                   drain_line_q;
+
+  always_comb begin
+    c_pushes_line = c_legal && c_op_i.op inside {OP_LOAD, OP_STORE, OP_ATOMIC};
+    closed_next_count = '0;
+    for (int unsigned i = 0; i < CmbEntries; i++) begin
+      closing[i] = is_open[i] && (age_q[i] >= ctrl_i.cmb_timeout || close_wave[i] ||
+                                  (buffer_full && oldest_open == EntryW'(i)));
+      closed_next[i] = (is_closed[i] || closing[i]) && !(c_pushes_line && line_hit[i]) &&
+          !(push_drain && oldest_closed == EntryW'(i));
+      stale_next[i] = closed_next[i] && is_closed[i] && age_q[i] >= AgeW'(DrainPatience);
+      closed_next_count += CountW'(closed_next[i]);
+    end
+
+    drain_slot = '0;
+    for (int unsigned i = 0; i < CmbEntries; i++) begin
+      if (closed_next[i] && !(|(closed_next & ~older_q[i] & ~(CmbEntries'(1) << i)))) begin
+        drain_slot = EntryW'(i);
+      end
+    end
+
+    // drains in flight next cycle are drains_q, less the one at C, plus the one taken now
+    drain_have   = DrainCountW'(closed_next_count) + DrainCountW'(c_drain);
+    drain_stay   = drain_have > DrainCountW'(drains_q);
+    drain_taken  = drain_have > DrainCountW'(drains_q) + DrainCountW'(1);
+    drain_next   = int_ready_i ? drain_taken : drain_stay;
+    // a full buffer is judged on this cycle's counts, so its urgency can lag by one cycle
+    drain_urgent = |stale_next || free_count_q <= reserved_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_valid_q  <= 1'b0;
+      drain_urgent_q <= 1'b0;
+    end else begin
+      drain_valid_q  <= drain_next;
+      drain_urgent_q <= drain_next && drain_urgent;
+    end
+  end
+
+  // a closed entry keeps its line until it is freed
+  always_ff @(posedge clk_i) begin
+    drain_line_q <= line_q[drain_slot];
+  end
+
+  assign int_valid_o  = drain_valid_q;
+  assign int_urgent_o = drain_urgent_q;
+
+  always_comb begin
+    int_o      = '0;
+    int_o.src  = SRC_CMB_DRAIN;
+    int_o.line = drain_line_q;
+    int_o.set  = drain_line_q[SetW-1:0];
+  end
 
   // events
   perf_event_t perf_d;
@@ -435,7 +534,26 @@ module al1_cmb_ctrl
                            sent_tag_i, sent_entry_i, a_ret_tag_i, err_tag_i};
 
   // checks
-  logic line_dup;
+  logic              line_dup;
+  logic [CountW-1:0] pushed_count;
+  logic              drain_exact_q;
+  logic [EntryW-1:0] drain_slot_q;
+
+  always_comb begin
+    pushed_count = '0;
+    for (int unsigned i = 0; i < CmbEntries; i++) pushed_count += CountW'(is_pushed[i]);
+  end
+
+  // the request is the count of closed entries exactly unless a closing entry met the op at C
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_exact_q <= 1'b0;
+      drain_slot_q  <= '0;
+    end else begin
+      drain_exact_q <= !(c_pushes_line && |(closing & line_hit));
+      drain_slot_q  <= drain_slot;
+    end
+  end
 
   always_comb begin
     line_dup = 1'b0;
@@ -461,11 +579,20 @@ module al1_cmb_ctrl
   `AL1_ASSERT_NEVER(DrainUnderflow, c_drain && drains_q == '0)
   `AL1_ASSERT_NEVER(DrainsOverflow, int_ready_i && drains_q == '1)
   `AL1_ASSERT_NEVER(ReadyWithoutValid, int_ready_i && !int_valid_o)
+  `AL1_ASSERT(DrainNamesClosed,
+              int_ready_i |-> is_closed[drain_slot_q] && drain_line_q == line_q[drain_slot_q])
+  `AL1_ASSERT(DrainWithinClosed, int_valid_o |-> closed_count > CountW'(drains_q))
+  `AL1_ASSERT(DrainExact, drain_exact_q |-> int_valid_o == (closed_count > CountW'(drains_q)))
+  `AL1_ASSERT(DrainUrgentWhenStale, int_valid_o && |is_stale |-> int_urgent_o)
+  `AL1_ASSERT(DrainUrgentValid, int_urgent_o |-> int_valid_o)
   `AL1_ASSERT_NEVER(MergeIntoClosed, merge && !is_open[hit_slot])
   `AL1_ASSERT_NEVER(PushOfPushed,
                     (push_hit || push_drain) && !(is_open[push_slot] || is_closed[push_slot]))
   `AL1_ASSERT(WdTakeOnPushed,
               wd_first |-> 32'(wd_index_i) < CmbEntries && is_pushed[wd_index_i[EntryW-1:0]])
+  `AL1_ASSERT(WdTakeInOrder, wd_first |-> order_count_q != '0 && wd_index_i == LinkIdxW'(send_slot))
+  `AL1_ASSERT(OrderHoldsPushed, order_count_q == pushed_count)
+  `AL1_ASSERT(OrderHeadPushed, order_count_q != '0 |-> is_pushed[send_slot])
   `AL1_ASSERT_NEVER(WdTakeWhilePending, wd_take_i && wd_pending_o)
   `AL1_ASSERT(
       SentOnPushed,
