@@ -209,6 +209,13 @@ reset.
        places, bank read slots
    * - store
      - a write-combining entry, two outbound queue places, bank read and write slots
+   * - workgroup atomic
+     - a write-combining entry and a combining entry (whether it runs in place is known only at
+       C), two outbound queue places, bank read and write slots, and a return entry and slot
+       when it returns its old value
+   * - device or system atomic
+     - a combining entry, two outbound queue places, and a return entry, slot and bank read
+       slots when it returns its old value
    * - acquire
      - a place in the acquire completion FIFO, and two outbound queue places at system scope
    * - release
@@ -232,27 +239,29 @@ counted from admission.
    * - Access
      - Large build
      - Small build
-   * - Read at D (loads, stores, error returns)
+   * - Read at D (loads, stores, workgroup atomics, returning atomics, error returns)
      - 3
      - 3 and 4
    * - Fill write at D
      - 3
      - 3 and 4
-   * - Store write at W
+   * - Store or in-place result write at W
      - 5
      - 5 and 6
 
-A store books both its read and its write, whether or not it will hit. In the small build every
-load takes two bank cycles, so a hitting stream runs at one line every two cycles.
+A store or workgroup atomic books both its read and its write, whether or not it will hit or
+run in place. In the small build every load takes two bank cycles, so a hitting stream runs at one
+line every two cycles.
 
 Same-line hold
 ~~~~~~~~~~~~~~
 
-A store to a resident line is a read at D and a write at W, because the bank macros have no write
-mask. For ``LineBeats + 1`` cycles after a store is admitted (two in the large build, three in the
-small one), A holds every load, store or fill of the same line, so the next access to the line
-reads the bank after the write. Stage C also tracks the set and way of every store write between
-its C and its last W, and the victim choice never takes such a way.
+A store to a resident line and an in-place atomic are a read at D and a write at W, because the
+bank macros have no write mask. For ``LineBeats + 1`` cycles after a store or workgroup atomic is
+admitted (two in the large build, three in the small one), A holds every load, store, workgroup
+atomic or fill of the same line, so the next access to the line reads the bank after the write.
+Stage C also tracks the set and way of every store or in-place write between its C and its last
+W, and the victim choice never takes such a way.
 
 Commit record
 ~~~~~~~~~~~~~
