@@ -108,9 +108,8 @@ otherwise.
        no time for a 64-bit add.
      - moderate
      - Per-entry registers, accumulate at E with a bypass.
-     - ``atomic_dr13_drain`` (one merge per cycle while an entry drains). The synthesis timing of
-       the combining path has no figure yet, because the synthesis of the atomic unit did not
-       finish.
+     - ``atomic_dr13_drain`` (one merge per cycle while an entry drains), and the combining
+       accumulate path in ``make synth``
    * - SR-1
      - A leader wave performs a device acquire and a workgroup release, and a second wave performs
        a workgroup acquire and hits a stale line. In the other direction a workgroup release leaves
@@ -185,9 +184,8 @@ otherwise.
        being sent and returning atomics outstanding. None of these cases was tested.
      - moderate
      - None needed in the design. Tests added.
-     - ``atomic_reset``, ``atomic_ack_error``, ``atomic_ret_error``. ``atomic_ret_error`` passes
-       on both builds at seeds 1 to 8 since the reference model times the data error of a
-       returning atomic from the last beat of its response.
+     - ``atomic_reset``, ``atomic_ack_error``, ``atomic_ret_error`` (the reference model times the
+       data error of a returning atomic from the last beat of its response)
    * - RR-5
      - At 4-bit epochs with the most sets, a sweeper that falls behind would let a line age past
        half the counter range, after which it compares as young and a load hits stale data. No
@@ -205,7 +203,7 @@ otherwise.
      - low
      - The L2 model can be given credits it was never granted, and the test holds the fill drain
        back until a beat really arrives with no buffer space.
-     - ``overcredit`` on both builds, passing since the change of RR-9 and its own test change
+     - ``overcredit`` on both builds
    * - RR-7
      - A release of wave W waits for the acknowledgement of an older write while a write of W's
        newer phase is acknowledged with an error. The write tracking kept one error bit per wave
@@ -275,7 +273,7 @@ otherwise.
      - An invalidate goes ahead of fills at A and is admitted four cycles after its acknowledgement
        beat, or five behind the acknowledgement of a cut-off atomic (assertions
        ``InvalNextCycle`` and ``InvalNeverWaits``, formal proof ``tag_holder``). The interface
-       bound on loads after a failed write went from 16 cycles to 5.
+       bound on loads after a failed write is 5 cycles.
      - ``link_ack_storm`` (failed stores to resident lines while the fills of earlier misses
        arrive, with loads of the line in every cycle, and counts of the loads accepted 5 to 15
        cycles after the acknowledgement and of the cycles in which an invalidate met a fill at A).
