@@ -15,6 +15,9 @@ module al1_epoch_mgr
     output logic acq_avail_o,
     input  logic a_acq_take_i,
 
+    // op at T
+    input pipe_op_t t_op_i,
+
     // op at C
     input logic     c_valid_i,
     input pipe_op_t c_op_i,
@@ -68,7 +71,10 @@ module al1_epoch_mgr
   logic                 advance;
   epoch_w_t             epoch_next;
   epoch_w_t             clamp_epoch;
-  epoch_w_t             c_wave_epoch;
+  epoch_w_t             t_wave_epoch;
+  epoch_w_t             t_wave_epoch_next;
+  logic                 t_in_range;
+  epoch_w_t             c_wave_epoch_q;
 
   assign c_acquire = c_valid_i && c_op_i.src == SRC_FRONT && c_op_i.op == OP_ACQUIRE;
   assign c_legal = c_acquire && !c_op_i.illegal;
@@ -77,20 +83,37 @@ module al1_epoch_mgr
   assign clamp_epoch = epoch_next - epoch_w_t'(RetireAge);
   assign c_in_range = int'(c_op_i.wave) < int'(Waves);
 
+  assign t_in_range = int'(t_op_i.wave) < int'(Waves);
+
+  // The T op's acquire epoch is read a cycle early and carried to C, because a read at C lies
+  // on the path from the C op register through the hit and merge decisions. The forward takes
+  // the acquire or clamp that C writes to the same wave in the cycle between.
   always_comb begin
-    c_wave_epoch = '0;
+    t_wave_epoch = '0;
     for (int unsigned w = 0; w < Waves; w++) begin
-      c_wave_epoch = c_wave_epoch | (c_op_i.wave == wave_t'(w) ? wave_epoch_q[w] : '0);
+      t_wave_epoch = t_wave_epoch | (t_op_i.wave == wave_t'(w) ? wave_epoch_q[w] : '0);
+    end
+  end
+
+  always_comb begin
+    if (c_legal && c_op_i.wave == t_op_i.wave) begin
+      t_wave_epoch_next = epoch_next;
+    end else if (advance && t_in_range && t_wave_epoch == clamp_epoch) begin
+      t_wave_epoch_next = clamp_epoch + 1'b1;
+    end else begin
+      t_wave_epoch_next = t_wave_epoch;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      epoch_q      <= '0;
-      wave_epoch_q <= '0;
-      tagged_q     <= 1'b0;
+      epoch_q        <= '0;
+      wave_epoch_q   <= '0;
+      tagged_q       <= 1'b0;
+      c_wave_epoch_q <= '0;
     end else begin
-      epoch_q <= epoch_next;
+      epoch_q        <= epoch_next;
+      c_wave_epoch_q <= t_wave_epoch_next;
       if (advance) tagged_q <= 1'b0;
       else if (c_miss_tagged_i) tagged_q <= 1'b1;
       for (int unsigned w = 0; w < Waves; w++) begin
@@ -104,7 +127,7 @@ module al1_epoch_mgr
   end
 
   assign cur_epoch_o = epoch_t'(epoch_q);
-  assign c_wave_epoch_o = epoch_t'(c_wave_epoch);
+  assign c_wave_epoch_o = epoch_t'(c_wave_epoch_q);
   assign advance_o = advance;
 
   // acquire completions
@@ -204,7 +227,7 @@ module al1_epoch_mgr
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{c_op_i, ctrl_i};
+  assign unused_inputs = ^{t_op_i, c_op_i, ctrl_i};
 
   // assertions
   `AL1_ASSERT_INIT(EpochWidthLegal, EpochW >= 4 && EpochW <= MaxEpochW)
@@ -226,6 +249,20 @@ module al1_epoch_mgr
   // Loads are held once the debt is urgent, and loads already past A can tag one more advance,
   // so the debt never passes this bound. It stands for the ages of the lines not yet visited.
   `AL1_ASSERT(DebtBounded, 32'(debt_q) <= UrgentDebt - 1 + 2 * Sets)
+
+`ifndef SYNTHESIS
+  // the carried acquire epoch is the one a read at C gives
+  epoch_w_t c_wave_read;
+
+  always_comb begin
+    c_wave_read = '0;
+    for (int unsigned w = 0; w < Waves; w++) begin
+      c_wave_read = c_wave_read | (c_op_i.wave == wave_t'(w) ? wave_epoch_q[w] : '0);
+    end
+  end
+
+  `AL1_ASSERT(CarriedWaveEpoch, c_wave_epoch_q == c_wave_read)
+`endif
 
   // an acquire that finds the lane drained is on it in the next cycle
   `AL1_ASSERT(AcqNextCycle, acq_push && acq_count == CountW'(acq_pop) |=> acq_cpl_valid_o &&

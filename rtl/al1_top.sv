@@ -297,6 +297,7 @@ module al1_top
     .rst_ni,
     .acq_avail_o(acq_avail),
     .a_acq_take_i(a_acq_take),
+    .t_op_i(t_op),
     .c_valid_i(c_valid),
     .c_op_i(c_op),
     .c_miss_tagged_i(c_miss_tagged),

@@ -75,6 +75,7 @@ module epoch_acquire_harness
       .rst_ni(rst_n),
       .acq_avail_o(acq_avail),
       .a_acq_take_i(a_acquire_i),
+      .t_op_i(t_op_q),
       .c_valid_i(c_valid_q),
       .c_op_i(c_op_q),
       .c_miss_tagged_i(c_miss_tagged_i && !c_acquire),

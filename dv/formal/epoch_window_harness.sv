@@ -91,6 +91,7 @@ module epoch_window_harness
       .rst_ni(rst_n),
       .acq_avail_o(acq_avail),
       .a_acq_take_i(a_kind_i == KindAcquire),
+      .t_op_i(t_op_q),
       .c_valid_i(c_kind_q != KindNone),
       .c_op_i(c_op_q),
       .c_miss_tagged_i(c_kind_q == KindLoad && c_load_misses_i),
@@ -158,9 +159,20 @@ module epoch_window_harness
     end
   end
 
+  // acquire epoch of the wave at C, read directly
+  epoch_w_t c_wave_read;
+
+  always_comb begin
+    c_wave_read = '0;
+    for (int unsigned w = 0; w < Waves; w++) begin
+      if (c_op_q.wave == wave_t'(w)) c_wave_read = u_epoch.wave_epoch_q[w];
+    end
+  end
+
   // properties
   always_comb begin
     if (rst_n) begin
+      assert (c_wave_epoch == epoch_t'(c_wave_read));
       if (CheckLine) begin
         assert (!line_valid_q || line_age < epoch_w_t'(HalfRange));
       end else begin
@@ -173,6 +185,6 @@ module epoch_window_harness
   end
 
   logic unused;
-  assign unused = ^{c_wave_epoch, advance, acq_cpl_valid, acq_cpl, perf, sweep_urgent};
+  assign unused = ^{advance, acq_cpl_valid, acq_cpl, perf, sweep_urgent};
 
 endmodule
