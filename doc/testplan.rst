@@ -241,6 +241,10 @@ Combining buffer, releases and epochs
      - an advance closes an open MSHR at the retire threshold
    * - ``cov_epoch_wrap``
      - the epoch counter wraps around
+   * - ``cov_epoch_forward_acquire``
+     - a load is at T while an acquire of its wave is at C
+   * - ``cov_epoch_forward_clamp``
+     - a load is at T while an advance at C clamps the acquire epoch of its wave
 
 Link and ports
 ~~~~~~~~~~~~~~
@@ -443,6 +447,14 @@ events met and fails when there were none.
        acknowledgements take the L2's last response credit. The credits of every channel are
        counted at the ports. At the end every credit is back, and with returns held back the L1
        spends exactly ``ReqCredits`` request credits and ``WdCredits`` write-data credits.
+   * - ``corner_epoch_forward``
+     - An acquire of a wave, of each scope in turn, followed in the next cycle by a load of the
+       wave from a line that a remote write changed after its fetch, so the load must miss on the
+       acquire epoch that the acquire wrote one cycle earlier. Then misses and acquires of another
+       wave advance the epoch until the first wave's acquire epoch is one advance from its clamp,
+       and the advance that clamps it has a load of that wave right behind it. The test counts
+       the cycles in which a load at T met either event and checks that the clamped wave ends
+       one advance below the retire threshold.
 
 On seeds 1 to 3 of both builds, ``corner_err_pairs`` made 303 runs each, 12 of them with two
 causes in one request, and every run came at the cycles that the lone runs predicted. Every source was

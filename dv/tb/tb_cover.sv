@@ -226,6 +226,20 @@ module tb_cover
   cov_epoch_wrap: cover property (@(posedge clk_i) disable iff (!rst_ni)
       advance && &tb_top.u_dut.u_epoch_mgr.epoch_q);
 
+  // acquire epoch carried from T to C
+  logic     t_load;
+  pipe_op_t t_op;
+
+  assign t_op = tb_top.u_dut.u_tag_pipe.t_op_q;
+  assign t_load = tb_top.u_dut.u_tag_pipe.t_valid_q && t_op.src == SRC_FRONT && !t_op.illegal &&
+      t_op.op == OP_LOAD;
+
+  cov_epoch_forward_acquire: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      t_load && tb_top.u_dut.u_epoch_mgr.c_legal && c_op.wave == t_op.wave);
+  cov_epoch_forward_clamp: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      t_load && advance && c_op.wave != t_op.wave &&
+      tb_top.u_dut.u_epoch_mgr.t_wave_epoch == tb_top.u_dut.u_epoch_mgr.clamp_epoch);
+
   // link credits and port backpressure
   cov_req_credit_empty: cover property (@(posedge clk_i) disable iff (!rst_ni)
       tb_top.u_dut.u_link.head_valid && tb_top.u_dut.u_link.req_credits_q == '0);

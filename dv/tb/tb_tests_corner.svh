@@ -1,5 +1,5 @@
 // corner tests: errors of the pipeline and the link in one cycle, credits spent and returned in
-// one cycle
+// one cycle, acquire epochs forwarded from C to T
 
 localparam logic [ApbDataW-1:0] CornerScopeBit = 1 << ERR_BAD_SCOPE;
 
@@ -1138,6 +1138,92 @@ task automatic corner_test_err_pairs();
   u_ref.strict_load_errors = 0;
 endtask
 
+// A load's acquire epoch is read at T and carried to C. These cycles have an acquire of the load's
+// wave at C, or an advance at C that clamps the epoch the load has read.
+int unsigned corner_acquire_forwards = 0;
+int unsigned corner_clamp_forwards = 0;
+
+always @(posedge clk) begin
+  if (rst_n && u_dut.u_tag_pipe.t_valid_q && u_dut.u_tag_pipe.t_op_q.src == SRC_FRONT &&
+      !u_dut.u_tag_pipe.t_op_q.illegal && u_dut.u_tag_pipe.t_op_q.op == OP_LOAD) begin
+    if (u_dut.u_epoch_mgr.c_legal &&
+        u_dut.u_epoch_mgr.c_op_i.wave == u_dut.u_tag_pipe.t_op_q.wave) begin
+      corner_acquire_forwards++;
+    end else if (u_dut.u_epoch_mgr.advance &&
+                 u_dut.u_epoch_mgr.t_wave_epoch == u_dut.u_epoch_mgr.clamp_epoch) begin
+      corner_clamp_forwards++;
+    end
+  end
+end
+
+function automatic int corner_wave_age(int unsigned wave);
+  int range = 1 << EpochW;
+  return (int'(u_dut.u_epoch_mgr.epoch_q) - int'(u_dut.u_epoch_mgr.wave_epoch_q[wave]) + range) %
+      range;
+endfunction
+
+// One miss and one acquire of wave v, which advance the epoch once.
+task automatic corner_advance(int unsigned v);
+  void'(send_load(v, fresh_line()));
+  void'(send_acquire(v));
+endtask
+
+// An acquire of wave w followed in the next cycle by a load of w of a line that changed in L2
+// after its fetch, and an advance that clamps the acquire epoch of w with a load of w right
+// behind it. The reference model checks every value, and the tag pipe's WaveAgeBelowRetire
+// fails on a clamp that the load does not see.
+task automatic corner_test_epoch_forward();
+  int retire = 1 << (EpochW - 2);
+  int unsigned rounds = Large ? 3 : 4;
+  u_l2.set_fixed_latency(8);
+
+  for (int unsigned round = 0; round < 8; round++) begin
+    int unsigned w = (round * 5) % Waves;
+    line_addr_t l = fresh_line();
+    void'(send_load(w, l));
+    wait_quiet();
+    remote(l, '1, random_line());
+    void'(send_acquire(w, scope_e'(round % 3)));
+    void'(send_load(w, l));
+    void'(send_load((w + 1) % Waves, l));
+    wait_quiet();
+  end
+
+  for (int unsigned round = 0; round < rounds; round++) begin
+    int unsigned w = (round * 3 + 1) % Waves;
+    int unsigned v = (w + 1) % Waves;
+    line_addr_t l = fresh_line();
+    void'(send_load(w, l));
+    wait_quiet();
+    epoch_acquire(w);
+
+    // advances in a stream, then one at a time up to the last one before the clamp
+    while (corner_wave_age(w) < retire - 8) begin
+      while (u_coal.queued() > 4) @(posedge clk);
+      corner_advance(v);
+    end
+    wait_quiet();
+    while (corner_wave_age(w) < retire - 1) begin
+      corner_advance(v);
+      wait_quiet();
+    end
+
+    corner_advance(v);
+    void'(send_load(w, l));
+    wait_quiet();
+    if (corner_wave_age(w) != retire - 1) begin
+      u_ref.fail($sformatf("wave %0d is at age %0d after its clamp, not %0d", w,
+                           corner_wave_age(w), retire - 1));
+    end
+  end
+
+  $display("%0d loads at T saw an acquire of their wave at C, %0d saw a clamp of their epoch",
+           corner_acquire_forwards, corner_clamp_forwards);
+  if (corner_acquire_forwards == 0) u_ref.fail("no load at T met an acquire of its wave at C");
+  if (corner_clamp_forwards == 0) u_ref.fail("no load at T met a clamp of its acquire epoch");
+endtask
+
 `TB_TEST("corner_err_same_cycle", corner_test_err_same_cycle())
 `TB_TEST("corner_credit_same_cycle", corner_test_credit_same_cycle())
 `TB_TEST("corner_err_pairs", corner_test_err_pairs())
+`TB_TEST("corner_epoch_forward", corner_test_epoch_forward())
