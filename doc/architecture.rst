@@ -151,10 +151,11 @@ Main pipeline
        epoch RAM read of its set.
    * - T
      - Take the tag and epoch RAM outputs, read the set's valid bits and pseudo-LRU tree, compare
-       tags, CAM the open MSHRs and the write-combining entries by line.
+       tags, CAM the open MSHRs and the write-combining entries by line, read the wave's acquire
+       epoch.
    * - C
-     - Correct the T results with the commit record, read the wave's acquire epoch and phase,
-       then decide hit, merge, allocate, install, close and push, and write valid bits, tags,
+     - Correct the T results with the commit record, read the wave's phase, then decide hit,
+       merge, allocate, install, close and push, and write valid bits, tags,
        epochs, pseudo-LRU, MSHRs, buffer entries, wave epochs, phases and release queues.
    * - D
      - Data bank read for a hit or a store, or fill write from the response buffer. One cycle in
@@ -272,8 +273,25 @@ results with it.
    * - store path
      - the line of the entry being opened, compared with the line of the operation at T
 
-MSHR open bits, write-combining entry states, the epoch counter, wave epochs and phases are read
-at C directly, so they are always current.
+MSHR open bits, write-combining entry states, the epoch counter and phases are read at C
+directly, so they are always current.
+
+Acquire epoch forward
+~~~~~~~~~~~~~~~~~~~~~
+
+The wave's acquire epoch is read at T, from the wave of the operation at T, into a register of
+the epoch manager that reaches C with the operation. A read at C would start the hit and merge
+decisions with a select across every wave slot. The only writes to a wave epoch are made at C, so
+the register takes, in this order of priority:
+
+#. the new epoch, when the operation at C is a legal acquire of the same wave,
+#. the clamped epoch, when the operation at C advances the epoch and the epoch read at T is the
+   one the advance clamps,
+#. the epoch read at T.
+
+The carried epoch is therefore exactly what a read at C gives. The assertion
+``CarriedWaveEpoch`` of the epoch manager compares the two in every test, and the
+``epoch_window`` proof proves it.
 
 Tag RAM bypass
 ~~~~~~~~~~~~~~

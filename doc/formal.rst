@@ -26,8 +26,8 @@ The RTL carries the same rules as concurrent assertions, which run in every top-
        ``ReqCreditsBounded``, ``WdCreditsBounded`` (``al1_link``), ``L2CreditsBounded``,
        ``CreditsConserved`` (``al1_rsp_buf``)
    * - ``epoch_window``, ``epoch_window_line``
-     - ``WaveEpochInWindow``, ``DebtBounded`` (``al1_epoch_mgr``), ``LineEpochInWindow``
-       (``al1_tag_pipe``)
+     - ``WaveEpochInWindow``, ``DebtBounded``, ``CarriedWaveEpoch`` (``al1_epoch_mgr``),
+       ``LineEpochInWindow`` (``al1_tag_pipe``)
    * - ``epoch_acquire``
      - ``AcqNextCycle`` (``al1_epoch_mgr``)
    * - ``epoch_release``
@@ -111,7 +111,8 @@ The other top-level tests have not been run with it.
      - ``al1_epoch_mgr``
      - 4 sets, 2 waves, 4-bit epochs
      - Every wave acquire epoch is younger than the retire threshold (4). The sweeper debt never
-       exceeds ``UrgentDebt - 1 + 2 * Sets``.
+       exceeds ``UrgentDebt - 1 + 2 * Sets``. The acquire epoch carried from T equals the epoch
+       of the wave at C.
      - prove
      - PASS, 6 s
    * - ``epoch_window_line``

@@ -44,6 +44,8 @@ acknowledgements, the remote writer, the release completion and the response por
 cycles. Only the stalls and bypasses of the plan are modelled:
 
 * the one-deep commit record at C,
+* the acquire epoch of a load's wave, read at T and carried to C, with the forward of an acquire
+  of that wave or a clamp of that epoch at C in the same cycle,
 * the same-line hold at A (a store at T or C, or a read-modify-write at D, E or W, holds every
   load, store, reduction and fill of its line),
 * the data-bank write slot (A admits no load, store or fill while a store is at C),
@@ -125,6 +127,8 @@ Both models check the following in every state or at the step where it applies.
    * - Link order (pipeline)
      - A read is never pushed while an older write to its line is still unpushed, and no write
        data reaches an entry after the link has sent it.
+   * - Acquire epoch forward (pipeline)
+     - The acquire epoch that a load carries from T equals its wave's acquire epoch at C.
 
 Covers mark the corner cases of the requirements and of the design review. A run fails if one of
 the covers that its operation mix can reach is never reached.
@@ -158,6 +162,8 @@ the covers that its operation mix can reach is never reached.
    * - Fill not installed because of a read-modify-write in flight, fill evicts the other line
      - pipeline-evict (eviction also pipeline-epochs)
    * - Advance while a sweep is still owed
+     - pipeline-epochs
+   * - Acquire at C of the wave of a load at T, clamp at C of the acquire epoch of a load at T
      - pipeline-epochs
 
 Runs
@@ -315,6 +321,11 @@ it and the default model carries the fix.
    * - mutant-lazy-sweep (``SweepUrgent`` = 1)
      - Loads and stores wait only while more than one sweeper visit is owed.
      - Epoch window of the lines at 2-bit epochs.
+   * - mutant-no-acquire-forward (``MutNoAcquireForward``)
+     - A load at T does not take the acquire of its wave at C, and the compare with the wave's
+       epoch is left out. Run at 3-bit epochs, because at 2-bit epochs every line older than the
+       current epoch is retired, so the stale acquire epoch decides nothing.
+     - A load right behind an acquire of its wave hits a line fetched before a remote write.
 
 Findings
 --------

@@ -45,3 +45,4 @@ mutants:
 	$(RUN) -x pipeline.m mutant-link-ignores-pending $(BUILD_DIR) $(THREADS) $(PIPELINE_DATA) MutLinkIgnoresPending=1
 	$(RUN) -x pipeline.m mutant-no-victim-check $(BUILD_DIR) $(THREADS) $(PIPELINE_EVICT) MutNoVictimCheck=1
 	$(RUN) -x pipeline.m mutant-lazy-sweep $(BUILD_DIR) $(THREADS) $(PIPELINE_EPOCHS) SweepUrgent=1
+	$(RUN) -x pipeline.m mutant-no-acquire-forward $(BUILD_DIR) $(THREADS) $(PIPELINE_EPOCHS) EpochW=3 MutNoAcquireForward=1

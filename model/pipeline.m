@@ -38,6 +38,7 @@ const
   MutNoLineHold : 0;
   MutLinkIgnoresPending : 0;
   MutNoVictimCheck : 0;
+  MutNoAcquireForward : 0;
 
   -- old rows are kept for the stale views only
   Snapshots : PlanTagReadFirst + MutNoRecord;
@@ -135,6 +136,7 @@ type
     entry : Entry;
     hit : boolean;                   -- load hit, store read-modify-write, fill install
     dat : DataTag;                   -- fill data until D, store data until W
+    wacq : Epoch;                    -- a load's acquire epoch, read at T and carried to C
   end;
 
 var
@@ -201,6 +203,10 @@ procedure SeenEviction(b : boolean);
 begin cover "fill evicts the other line" b; end;
 procedure SeenSweepBehind(b : boolean);
 begin cover "advance while a sweep is still owed" b; end;
+procedure SeenAcquireForward(b : boolean);
+begin cover "acquire at C of the wave of a load at T" b; end;
+procedure SeenClampForward(b : boolean);
+begin cover "clamp at C of the acquire epoch of a load at T" b; end;
 
 function Age(e : Epoch) : Epoch;
 begin
@@ -611,6 +617,15 @@ begin
       acq[v] := (epoch + EpochRange - (Retire - 1)) % EpochRange;
     end;
   end;
+  -- forward of the clamp to the epoch that a load at T has read
+  if Busy(pT) then
+    if pT.kind = O_LOAD then
+      if pT.wacq = (epoch + EpochRange - Retire) % EpochRange then
+        pT.wacq := (epoch + EpochRange - (Retire - 1)) % EpochRange;
+        SeenClampForward(pT.wave != pC.wave);
+      end;
+    end;
+  end;
   for m : Mshr do
     if mshr[m].st = M_OPEN & mshr[m].epoch = (epoch + EpochRange - Retire) % EpochRange then
       CloseMshr(m);
@@ -622,6 +637,11 @@ begin
   -- keep the current epoch at zero; every compare is relative to it
   for v : Wave do
     acq[v] := (acq[v] + EpochRange - 1) % EpochRange;
+  end;
+  if Busy(pT) then
+    if pT.kind = O_LOAD then
+      pT.wacq := (pT.wacq + EpochRange - 1) % EpochRange;
+    end;
   end;
   if !isundefined(way.epoch) then
     way.epoch := (way.epoch + EpochRange - 1) % EpochRange;
@@ -670,6 +690,9 @@ var w : Wave; l : Line; e : EntryOpt; m : MshrOpt; v : WayRec; wt : Waiter; msg 
 begin
   w := p.wave;
   l := p.line;
+  if MutNoAcquireForward = 0 then
+    assert p.wacq = acq[w] "carried acquire epoch differs from the wave's";
+  end;
   e := VUnpushed(l);
   if e != EntryCount then
     r := VEnt(e);
@@ -684,7 +707,7 @@ begin
     v := VWay();
     if Age(v.epoch) >= Retire then
       Invalidate();
-    elsif Age(v.epoch) <= Age(acq[w]) then
+    elsif Age(v.epoch) <= Age(p.wacq) then
       p.hit := true;
       wt.ready := false;
       wt.bound := false;
@@ -695,7 +718,7 @@ begin
     m := VOpenMshr(l);
     if m != MshrCount then
       mr := VMshr(m);
-      if Age(mr.epoch) > Age(acq[w]) then
+      if Age(mr.epoch) > Age(p.wacq) then
         CloseMshr(m);
         m := MshrCount;
       end;
@@ -741,6 +764,7 @@ begin
 
   assert !retq[w].full "return queue overflow after admission";
   retq[w] := wt;
+  undefine p.wacq;
 end;
 
 procedure CommitWrite(var p : Op; red : boolean);
@@ -789,6 +813,12 @@ begin
   case O_ACQ:
     if missed then Advance(); end;
     acq[p.wave] := epoch;
+    if Busy(pT) then
+      if pT.kind = O_LOAD & pT.wave = p.wave & MutNoAcquireForward = 0 then
+        SeenAcquireForward(true);
+        pT.wacq := epoch;
+      end;
+    end;
     if p.wave = 0 then GhostAcquire(); end;
     SeenAcquireOnFill(exists n : Mshr do mshr[n].st != M_FREE end);
   case O_REL:
@@ -910,6 +940,11 @@ begin
         preEnt[e].red := ent[e].red;
       end;
     end;
+  end;
+
+  -- T: a load reads its wave's acquire epoch, and C forwards what it writes there
+  if Busy(pT) then
+    if pT.kind = O_LOAD then pT.wacq := acq[pT.wave]; end;
   end;
 
   if Busy(pC) then
@@ -1130,6 +1165,8 @@ begin
   SeenVictimHeld(LineCount < 2 | UseStores = 0);
   SeenEviction(LineCount < 2);
   SeenSweepBehind(UseAcquires = 0);
+  SeenAcquireForward(UseAcquires = 0 | UseLoads = 0);
+  SeenClampForward(UseAcquires = 0 | UseLoads = 0 | OtherWaveOps > 1);
   epoch := 0;
   missed := false;
   debt := 0;
