@@ -158,6 +158,8 @@ synth: check-flow
 # prints the clock insertion delay that the SDC needs for the unit. Such a run has a folder of its
 # own, because synthesis writes the port latency into the constraints that later steps read. A
 # unit with no figure in the SDC is sized with PNR_STOP=cts, since a layout run stops without one.
+# PNR_STOP=synth stops after synthesis at any size, in a folder of its own, and fails on negative
+# slack before placement, which holds every output to the port budget of the SDC.
 PNR_UNIT ?= al1_epoch_mgr
 PNR_PARAMS ?=
 PNR_JOBS ?= 3
@@ -165,21 +167,22 @@ PNR_MAX_CELLS ?= 40000
 PNR_STOP ?=
 COMBINING_UNITS := al1_top al1_atomic
 PNR_NAME = $(subst $(eval) ,_,$(strip $(PNR_UNIT) $(PNR_PARAMS)))
-PNR_DIR = $(BUILD_DIR)/pnr/$(PNR_NAME)$(if $(filter cts,$(PNR_STOP)),_tree)
+PNR_DIR = $(BUILD_DIR)/pnr/$(PNR_NAME)$(if $(filter cts,$(PNR_STOP)),_tree)$(if $(filter synth,$(PNR_STOP)),_synth)
 PNR_RESULTS = $(PNR_DIR)/results/asap7/$(PNR_UNIT)/base
 PNR_LOGS = $(PNR_DIR)/logs/asap7/$(PNR_UNIT)/base
-ORFS_PNR = AL1_LAYOUT=1 $(if $(filter cts,$(PNR_STOP)),AL1_MEASURE_TREE=1) \
+ORFS_PNR = $(if $(filter synth,$(PNR_STOP)),,AL1_LAYOUT=1) $(if $(filter cts,$(PNR_STOP)),AL1_MEASURE_TREE=1) \
   $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(abspath $(PNR_DIR)) NUM_CORES=$(PNR_JOBS) AL1_UNIT=$(PNR_UNIT) \
   AL1_PARAMS="$(PNR_PARAMS)"
 
 pnr: check-flow
-	@test -z "$(filter-out cts,$(PNR_STOP))" || { echo "error: PNR_STOP takes only cts" >&2; exit 1; }
+	@test -z "$(filter-out cts synth,$(PNR_STOP))" || { echo "error: PNR_STOP takes only cts or synth" >&2; exit 1; }
 	$(ORFS_PNR) synth
 	@rm -rf $(PNR_DIR)/synth_timing && mkdir -p $(PNR_DIR)/synth_timing
 	AL1_BEFORE_PLACEMENT=1 $(ORFS_PNR) run RUN_SCRIPT=$(abspath syn/report.tcl) \
 	  RUN_LOG_NAME_STEM=al1_timing AL1_REPORT_DIR=$(abspath $(PNR_DIR)/synth_timing)
-	python3 syn/summary.py synth --before-layout --max-cells $(PNR_MAX_CELLS) \
+	python3 syn/summary.py synth --ports \
+	  $(if $(filter synth,$(PNR_STOP)),,--before-layout --max-cells $(PNR_MAX_CELLS)) \
 	  $(if $(filter $(COMBINING_UNITS),$(PNR_UNIT)),--combining) $(PNR_DIR)/synth_timing
 ifeq ($(PNR_STOP),cts)
 	$(ORFS_PNR) cts SKIP_CTS_REPAIR_TIMING=1
@@ -189,7 +192,7 @@ ifeq ($(PNR_STOP),cts)
 	@# the tree was built without repair, so a later run must build it again
 	@rm -f $(PNR_RESULTS)/4_*
 	python3 syn/summary.py layout --tree $(PNR_DIR)/tree
-else
+else ifneq ($(PNR_STOP),synth)
 	$(ORFS_PNR) finish
 	@rm -rf $(PNR_DIR)/layout && mkdir -p $(PNR_DIR)/layout
 	$(ORFS_PNR) run RUN_SCRIPT=$(abspath syn/layout_report.tcl) RUN_LOG_NAME_STEM=al1_layout \

@@ -2,7 +2,6 @@ set results $::env(RESULTS_DIR)
 set out $::env(AL1_REPORT_DIR)
 set design $::env(DESIGN_NAME)
 set shown_paths 20
-set crossing_paths 5
 
 foreach lib $::env(WC_LIB_FILES) {
   read_liberty $lib
@@ -149,9 +148,7 @@ foreach path_end [find_timing_paths -path_delay max -group_path_count $shown_pat
   puts $paths [path_line worst $path_end]
 }
 
-# Worst path ending in each unit, and the worst paths from the registers and macros of other
-# units. Top-level ports are left out of the crossing paths, because their budgets are set by
-# the SDC and their paths show in the lists above.
+# worst path ending in each unit
 if {[dict size $units] > 0} {
   foreach name $domains {
     dict set starts $name {}
@@ -166,17 +163,15 @@ if {[dict size $units] > 0} {
   }
 
   close [open $out/unit_paths.rpt w]
-  close [open $out/crossing_paths.rpt w]
   foreach name $domains {
     if {$name eq $design} {
       set module $design
       set members [concat [all_outputs] [dict get $starts $design]]
-      set registers [dict get $starts $design]
     } else {
       set module [dict get $units $name]
       set members [get_cells $name/*]
-      set registers $members
     }
+    dict set ends $name $members
 
     set worst [find_timing_paths -path_delay max -to $members -group_path_count 1]
     if {[llength $worst] == 0} {
@@ -188,25 +183,21 @@ if {[dict size $units] > 0} {
       heading $out/unit_paths.rpt "unit $name ($module)"
       report_checks -path_delay max -to $members -fields {slew cap fanout net} -digits 1 >> $out/unit_paths.rpt
     }
-
-    set others {}
-    foreach other $domains {
-      if {$other ne $name} {
-        lappend others {*}[dict get $starts $other]
-      }
-    }
-    if {[llength $others] > 0 && [llength $registers] > 0} {
-      set crossing [find_timing_paths -path_delay max -from $others -to $registers -group_path_count $crossing_paths]
-      foreach path_end $crossing {
-        puts $paths [path_line crossing $path_end]
-      }
-      if {[llength $crossing] > 0} {
-        heading $out/crossing_paths.rpt "unit $name ($module)"
-        report_checks -path_delay max -from $others -to $registers -group_path_count $crossing_paths -fields {slew cap fanout net} -digits 1 >> $out/crossing_paths.rpt
-      }
-    }
   }
 }
+
+# Worst paths from the inputs and to the outputs, whose budget the SDC sets. A path end lives
+# only until the next search, so each one is written before the next search starts.
+set found [find_timing_paths -path_delay max -from [all_inputs -no_clocks] -group_path_count 1 -sort_by_slack]
+if {[llength $found] > 0} {
+  puts $paths [path_line inputs [lindex $found 0]]
+}
+set found [find_timing_paths -path_delay max -to [all_outputs] -group_path_count 1 -sort_by_slack]
+if {[llength $found] > 0} {
+  puts $paths [path_line outputs [lindex $found 0]]
+}
+report_checks -path_delay max -from [all_inputs -no_clocks] -fields {slew cap fanout net} -digits 1 > $out/port_paths.rpt
+report_checks -path_delay max -to [all_outputs] -fields {slew cap fanout net} -digits 1 >> $out/port_paths.rpt
 
 # combining accumulate path, from the accumulate registers into the entry data and the bypass
 # register of the atomic unit
@@ -230,3 +221,58 @@ if {[dict exists $combining_units $design]} {
   report_checks -path_delay max -to $combining -fields {slew cap fanout net} -digits 1 > $out/combining_path.rpt
 }
 close $paths
+
+# Paths between units, after every other report, because the path groups below change how
+# the paths of the design are grouped.
+if {[dict size $units] > 0} {
+  # Cells outside each unit that its nets drive. A path that starts and ends in one unit crosses
+  # a boundary only through one of them.
+  foreach name $domains {
+    dict set entries $name {}
+  }
+  foreach net [$block getNets] {
+    set driver {}
+    set loads {}
+    foreach iterm [$net getITerms] {
+      if {[$iterm isOutputSignal]} {
+        set driver [domain [[$iterm getInst] getName]]
+      } else {
+        lappend loads [[$iterm getInst] getName]
+      }
+    }
+    foreach load $loads {
+      if {$driver ne {} && [domain $load] ne $driver} {
+        dict set entries $driver $load 1
+      }
+    }
+  }
+
+  # Worst path of every pair of units, by the units of its start and end points, with the
+  # design's ports and its own logic as a unit of its own. Each pair is a path group, so one
+  # search finds them all, which takes a fraction of the time of a search per pair.
+  dict lappend starts $design {*}[all_inputs -no_clocks]
+  foreach from $domains {
+    foreach to $domains {
+      if {$from ne $to || $from eq $design} {
+        group_path -name $from:$to -from [dict get $starts $from] -to [dict get $ends $to]
+      } elseif {[dict size [dict get $entries $from]] > 0} {
+        set through {}
+        foreach load [dict keys [dict get $entries $from]] {
+          lappend through [sta::find_instance $load]
+        }
+        group_path -name $from:$to -from [dict get $starts $from] -through $through \
+          -to [dict get $ends $to]
+      }
+    }
+  }
+  set pairs [open $out/crossing_pairs.rpt w]
+  foreach path_end [find_timing_paths -path_delay max -group_path_count 1 -endpoint_path_count 1] {
+    set line [path_line pair $path_end]
+    if {[llength [split [lindex $line 7] ,]] > 1} {
+      puts $pairs $line
+    }
+  }
+  puts $pairs "pairs [llength $domains]"
+  close $pairs
+  report_checks -path_delay max -group_path_count 1 -endpoint_path_count 1 -fields {slew cap fanout net} -digits 1 > $out/crossing_paths.rpt
+}

@@ -32,6 +32,9 @@ REPAIR_STOPS = [
 ]
 # largest difference between the SDC's insertion delay and that of the unit's own tree
 LATENCY_TOLERANCE = 0.10
+# least slack of a path between units before placement, a tenth of the clock period, because
+# no layout run times such a path with its wires
+CROSSING_MARGIN = 222.0
 
 
 def fail(message):
@@ -81,14 +84,16 @@ def row(name, value, digits=1):
 
 
 PATH_LINE = re.compile(
-    r"(worst|unit:\S+|crossing|combining) (-?\d+\.\d) (\d+) (\S+) (\S+) (\S+) (\S+) (\S+) (\S+)"
+    r"(worst|unit:\S+|pair|inputs|outputs|combining) (-?\d+\.\d) (\d+) (\S+) (\S+) (\S+) (\S+) (\S+) (\S+)"
 )
 UNIT_LINE = re.compile(r"unit (\S+) (\S+) (\d+) (\d+\.\d) (\d+) (\d+)")
 
 
-def path_lines(path):
+def path_lines(path, skip=()):
     result = []
     for line in read(path).splitlines():
+        if line.split(" ")[0] in skip:
+            continue
         match = PATH_LINE.fullmatch(line.strip())
         if not match:
             fail(f"{path}: unexpected line '{line}'")
@@ -128,6 +133,28 @@ def show_paths(lines):
         print(f"{'':>19}{units}")
 
 
+def crossing_pairs(folder, units):
+    path = folder / "crossing_pairs.rpt"
+    text = read(path).splitlines()
+    if text[-1:] != [f"pairs {len(units)}"]:
+        fail(f"{path}: no closing line for {len(units)} units")
+    lines = path_lines(path, skip=("pairs",))
+    found = [(line["start_unit"], line["end_unit"]) for line in lines]
+    if not lines or len(set(found)) != len(found) or not set(sum(found, ())) <= set(units):
+        fail(f"{path}: pairs of units missing, repeated or unknown")
+    paths(folder / "crossing_paths.rpt")
+
+    print(f"worst path of each pair of units, at least {CROSSING_MARGIN:.0f} ps of slack")
+    print(f"{'slack':>10}{'depth':>7}  start unit -> end unit: start point -> end point")
+    short = 0
+    for line in sorted(lines, key=lambda line: line["slack"]):
+        short += line["slack"] < CROSSING_MARGIN
+        mark = "! " if line["slack"] < CROSSING_MARGIN else "  "
+        print(f"{line['slack']:>10.1f}{line['depth']:>7}{mark}{line['start_unit']} -> "
+              f"{line['end_unit']}: {line['start']} -> {line['end']}")
+    return short
+
+
 def unit_table(folder, counts, lines):
     path = folder / "units.rpt"
     units = []
@@ -156,8 +183,8 @@ def unit_table(folder, counts, lines):
         print(f"{label:<16}{module:<16}{cells:>10}{flops:>8}{area:>12.1f}{macros:>8}{slack:>13}")
     flops = sum(unit[5] for unit in units)
     print(f"{'total':<32}{int(counts['cells']):>10}{flops:>8}{counts['area']:>12.1f}{int(counts['macros']):>8}")
-    for name in ("unit_paths.rpt", "crossing_paths.rpt"):
-        paths(folder / name)
+    paths(folder / "unit_paths.rpt")
+    return [unit[0] for unit in units]
 
 
 def synth(args):
@@ -173,7 +200,7 @@ def synth(args):
         fail("worst listed path and worst endpoint slack disagree")
 
     if args.units:
-        unit_table(folder, counts, lines)
+        units = unit_table(folder, counts, lines)
     else:
         print(f"{'cells':<24}{int(counts['cells']):>10}")
         row("area (um2)", counts["area"])
@@ -185,11 +212,16 @@ def synth(args):
     print(f"{'failing endpoints':<24}{int(endpoints['failing_endpoints']):>10}")
     print()
     show_paths(sorted(overall, key=lambda line: line["slack"])[:SHOWN_PATHS])
+    if args.ports:
+        paths(folder / "port_paths.rpt")
+        for name in ("inputs", "outputs"):
+            print()
+            print(f"worst path from the {name}" if name == "inputs" else "worst path to the outputs")
+            show_paths(section(lines, name, folder / "paths.rpt"))
+    short = 0
     if args.units:
-        crossing = section(lines, "crossing", folder / "paths.rpt")
         print()
-        print("paths between units")
-        show_paths(sorted(crossing, key=lambda line: line["slack"])[:SHOWN_PATHS])
+        short = crossing_pairs(folder, units)
     if args.combining:
         combining = section(lines, "combining", folder / "paths.rpt")
         paths(folder / "combining_path.rpt")
@@ -200,10 +232,15 @@ def synth(args):
     if args.max_cells is not None and counts["cells"] > args.max_cells:
         fail(f"{int(counts['cells'])} cells, more than the {args.max_cells} a layout run takes")
     # before a layout run the figures are printed only, because placement resizes and buffers
+    status = 0
     if endpoints["failing_endpoints"] > 0 and not args.before_layout:
         print("error: setup timing fails at the slow corner", file=sys.stderr)
-        return 2
-    return 0
+        status = 2
+    if short:
+        print(f"error: {short} pairs of units have a path under {CROSSING_MARGIN:.0f} ps of slack",
+              file=sys.stderr)
+        status = 2
+    return status
 
 
 def insertion_delay(path):
@@ -295,6 +332,7 @@ def main():
     before.add_argument("--before-layout", action="store_true")
     before.add_argument("--combining", action="store_true")
     before.add_argument("--units", action="store_true")
+    before.add_argument("--ports", action="store_true")
     before.add_argument("folder", type=Path)
     after = stages.add_parser("layout")
     after.add_argument("--tree", action="store_true")
