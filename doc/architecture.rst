@@ -638,7 +638,9 @@ atomic when its old line has passed C. A write, reduction or atomic acknowledged
 flag also stays out of the pool until its invalidate is admitted at A.
 
 The write-data channel sends each queued message's ``LinkBeats`` beats in request order, one beat
-per cycle while it holds a write-data credit. When a beat is taken, its byte mask is read from the
+per cycle while it holds a write-data credit. The head of the write-data queue is held in flops,
+because the entry it names is checked for pending data and freed in the same cycle by the store
+path or the atomic unit. When a beat is taken, its byte mask is read from the
 entry's registers into the output register, the data of a combining entry are registered as well,
 and the RAM of a write-combining entry is read. In the next cycle ``link_wd_data_o`` takes the
 RAM output, without a register of its own, so a
@@ -650,8 +652,9 @@ Response buffer and credits
 
 Every response beat is registered and then checked against the outstanding tags. The beats of a
 data response are assembled into one of ``RspLines`` line buffers (flops), and a complete line is
-queued in completion order and offered to stage A as a fill. The fill reads the line at D and
-frees it after its last D cycle.
+queued in completion order and offered to stage A as a fill. The head of that queue is held in
+flops, because its tag selects the MSHR's or the atomic unit's line, which stage A compares and
+arbitrates on in the same cycle. The fill reads the line at D and frees it after its last D cycle.
 
 The L2 starts with ``RspLines * LinkBeats`` response credits (12 in the large build, 16 in the
 small). The credit of a data beat is returned when its line is freed, and the credit of an

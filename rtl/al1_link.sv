@@ -89,50 +89,60 @@ module al1_link
   localparam int unsigned TagSpace = 1 << LinkIdxW;
 
   // outbound queue head
-  logic                                     head_valid;
-  outq_entry_t                              head;
-  logic                                     head_needs_tag;
-  logic                                     head_has_data;
-  logic                                     send;
+  logic                                   head_valid;
+  outq_entry_t                            head;
+  logic                                   head_needs_tag;
+  logic                                   head_has_data;
+  logic                                   send;
 
   // request credits
-  logic        [            ReqCreditW-1:0] req_credits_q;
-  logic        [            ReqCreditW-1:0] req_credits_d;
+  logic        [          ReqCreditW-1:0] req_credits_q;
+  logic        [          ReqCreditW-1:0] req_credits_d;
 
   // tag state
-  logic        [                 Mshrs-1:0] read_out_q;
-  logic        [             WriteTags-1:0] write_busy_q;
-  logic        [             WriteTags-1:0] write_wait_q;
-  logic        [             WriteTags-1:0] write_data_q;
-  logic        [             WriteTags-1:0] write_payload_q;
-  logic        [             WriteTags-1:0] write_hold_q;
-  logic                                     write_free;
-  logic        [              LinkIdxW-1:0] write_free_index;
-  link_tag_t                                send_tag;
-  logic                                     rsp_done;
-  link_tag_t                                rsp_done_tag;
-  logic                                     rsp_abort;
-  link_tag_t                                rsp_abort_tag;
-  logic        [              TagSpace-1:0] read_out_all;
-  logic        [              TagSpace-1:0] write_busy_all;
-  logic        [              TagSpace-1:0] write_wait_all;
-  logic        [              TagSpace-1:0] write_data_all;
-  logic        [              TagSpace-1:0] write_payload_all;
-  logic        [              TagSpace-1:0] write_hold_all;
+  logic        [               Mshrs-1:0] read_out_q;
+  logic        [           WriteTags-1:0] write_busy_q;
+  logic        [           WriteTags-1:0] write_wait_q;
+  logic        [           WriteTags-1:0] write_data_q;
+  logic        [           WriteTags-1:0] write_payload_q;
+  logic        [           WriteTags-1:0] write_hold_q;
+  logic                                   write_free;
+  logic        [            LinkIdxW-1:0] write_free_index;
+  link_tag_t                              send_tag;
+  logic                                   rsp_done;
+  link_tag_t                              rsp_done_tag;
+  logic                                   rsp_abort;
+  link_tag_t                              rsp_abort_tag;
+  logic        [            TagSpace-1:0] read_out_all;
+  logic        [            TagSpace-1:0] write_busy_all;
+  logic        [            TagSpace-1:0] write_wait_all;
+  logic        [            TagSpace-1:0] write_data_all;
+  logic        [            TagSpace-1:0] write_payload_all;
+  logic        [            TagSpace-1:0] write_hold_all;
 
   // write data
-  logic        [              LinkIdxW-1:0] wd_head;
-  data_src_e                                wd_head_src;
-  logic        [$clog2(WdQueueDepth+1)-1:0] wd_count_unused;
-  logic                                     wd_full;
-  logic                                     wd_empty;
-  logic                                     wd_send;
-  logic                                     wd_last;
-  logic        [             LinkBeatW-1:0] wd_beat_q;
-  logic        [             WdCreditW-1:0] wd_credits_q;
-  logic        [             WdCreditW-1:0] wd_credits_d;
-  logic                                     wd_from_wc_q;
-  logic        [              LinkBits-1:0] wd_cmb_data_q;
+  logic        [            LinkIdxW-1:0] wd_head;
+  data_src_e                              wd_head_src;
+  logic                                   wd_head_valid_q;
+  logic                                   wd_push;
+  logic                                   wd_pop;
+  logic                                   wd_head_load;
+  logic                                   wd_queue_push;
+  logic                                   wd_queue_pop;
+  logic                                   wd_queue_full;
+  logic                                   wd_queue_empty;
+  logic        [            LinkIdxW-1:0] wd_queue_head;
+  data_src_e                              wd_queue_head_src;
+  logic        [$clog2(WdQueueDepth)-1:0] wd_count_unused;
+  logic                                   wd_full;
+  logic                                   wd_empty;
+  logic                                   wd_send;
+  logic                                   wd_last;
+  logic        [           LinkBeatW-1:0] wd_beat_q;
+  logic        [           WdCreditW-1:0] wd_credits_q;
+  logic        [           WdCreditW-1:0] wd_credits_d;
+  logic                                   wd_from_wc_q;
+  logic        [            LinkBits-1:0] wd_cmb_data_q;
 
   al1_outq #(
       .Depth(OutqDepth)
@@ -236,21 +246,48 @@ module al1_link
     end
   end
 
-  // write-data queue in request order
+  // Write-data queue in request order. Its head is kept in flops, because the entry it names is
+  // looked up for pending data and freed in the cycle of the last beat.
+  assign wd_push = send && head_has_data;
+  assign wd_pop = wd_send && wd_last;
+  assign wd_head_load = !wd_head_valid_q || wd_pop;
+  assign wd_queue_pop = wd_head_load && !wd_queue_empty;
+  assign wd_queue_push = wd_push && !(wd_head_load && wd_queue_empty);
+  assign wd_full = wd_head_valid_q && wd_queue_full;
+  assign wd_empty = !wd_head_valid_q;
+
   al1_fifo #(
-      .Depth(WdQueueDepth),
+      .Depth(WdQueueDepth - 1),
       .Width(LinkIdxW + $bits(data_src_e))
   ) u_wd_queue (
       .clk_i,
       .rst_ni,
-      .push_i (send && head_has_data),
+      .push_i (wd_queue_push),
       .data_i ({head.data_src, head.index}),
-      .full_o (wd_full),
-      .pop_i  (wd_send && wd_last),
-      .data_o ({wd_head_src, wd_head}),
-      .empty_o(wd_empty),
+      .full_o (wd_queue_full),
+      .pop_i  (wd_queue_pop),
+      .data_o ({wd_queue_head_src, wd_queue_head}),
+      .empty_o(wd_queue_empty),
       .count_o(wd_count_unused)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wd_head_valid_q <= 1'b0;
+    end else if (wd_head_load) begin
+      wd_head_valid_q <= wd_queue_pop || wd_push;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wd_queue_pop) begin
+      wd_head     <= wd_queue_head;
+      wd_head_src <= wd_queue_head_src;
+    end else if (wd_head_load && wd_push) begin
+      wd_head     <= head.index;
+      wd_head_src <= head.data_src;
+    end
+  end
 
   // write-data beats; an entry whose data is still being computed is not read
   assign wd_send = !wd_empty && wd_credits_q != '0 && !wd_pending_i;

@@ -53,7 +53,7 @@ module al1_rsp_buf
   localparam int unsigned CreditW = $clog2(Credits + 1);
   localparam int unsigned TagSpace = 1 << LinkIdxW;
   localparam int unsigned ReadyDepth = RspLines + 1;
-  localparam int unsigned ReadyCountW = $clog2(ReadyDepth + 1);
+  localparam int unsigned ReadyCountW = $clog2(ReadyDepth);
   localparam int unsigned StateSpace = 1 << RspIdxW;
   localparam int unsigned CountW = $clog2(MaxLinkBeats + 1);
 
@@ -161,9 +161,16 @@ module al1_rsp_buf
   logic                                                       ready_push;
   fill_t                                                      ready_entry;
   logic                                                       ready_full;
-  logic                                                       ready_empty;
   logic                                                       fill_take;
-  logic        [ReadyCountW-1:0]                              ready_count_unused;
+  logic                                                       head_valid_q;
+  fill_t                                                      head_q;
+  logic                                                       head_load;
+  logic                                                       queue_push;
+  logic                                                       queue_pop;
+  logic                                                       queue_full;
+  logic                                                       queue_empty;
+  fill_t                                                      queue_head;
+  logic        [ReadyCountW-1:0]                              queue_count_unused;
 
   // over-credit check at the port
   assign over_credit = link_rsp_valid_i && l2_credits_q == '0;
@@ -397,22 +404,43 @@ module al1_rsp_buf
     end
   end
 
+  // The head line is offered from flops, because its tag selects an MSHR line that stage A
+  // compares and arbitrates on in the same cycle. The queue behind it keeps the order.
+  assign head_load  = !head_valid_q || fill_take;
+  assign queue_pop  = head_load && !queue_empty;
+  assign queue_push = ready_push && !(head_load && queue_empty);
+  assign ready_full = head_valid_q && queue_full;
+
   al1_fifo #(
-      .Depth(ReadyDepth),
+      .Depth(ReadyDepth - 1),
       .Width($bits(fill_t))
   ) u_ready (
       .clk_i,
       .rst_ni,
-      .push_i (ready_push),
+      .push_i (queue_push),
       .data_i (ready_entry),
-      .full_o (ready_full),
-      .pop_i  (fill_take),
-      .data_o (fill_o),
-      .empty_o(ready_empty),
-      .count_o(ready_count_unused)
+      .full_o (queue_full),
+      .pop_i  (queue_pop),
+      .data_o (queue_head),
+      .empty_o(queue_empty),
+      .count_o(queue_count_unused)
   );
 
-  assign fill_valid_o = !ready_empty;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+    end else if (head_load) begin
+      head_valid_q <= queue_pop || ready_push;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (queue_pop) head_q <= queue_head;
+    else if (head_load && ready_push) head_q <= ready_entry;
+  end
+
+  assign fill_valid_o = head_valid_q;
+  assign fill_o = head_q;
 
   // responses seen whole or cut off
   assign rsp_done_o = complete || ack_ok;
