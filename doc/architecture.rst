@@ -151,10 +151,11 @@ Main pipeline
        epoch RAM read of its set.
    * - T
      - Take the tag and epoch RAM outputs, read the set's valid bits and pseudo-LRU tree, compare
-       tags, CAM the open MSHRs and the write-combining entries by line.
+       tags, CAM the open MSHRs and the write-combining entries by line, read the wave's acquire
+       epoch.
    * - C
-     - Correct the T results with the commit record, read the wave's acquire epoch and phase,
-       then decide hit, merge, allocate, install, close and push, and write valid bits, tags,
+     - Correct the T results with the commit record, read the wave's phase, then decide hit,
+       merge, allocate, install, close and push, and write valid bits, tags,
        epochs, pseudo-LRU, MSHRs, buffer entries, wave epochs, phases and release queues.
    * - D
      - Data bank read for a hit or a store, or fill write from the response buffer. One cycle in
@@ -283,8 +284,25 @@ results with it.
    * - store path
      - the line of the entry being opened, compared with the line of the operation at T
 
-MSHR open bits, write-combining entry states, the epoch counter, wave epochs and phases are read
-at C directly, so they are always current.
+MSHR open bits, write-combining entry states, the epoch counter and phases are read at C
+directly, so they are always current.
+
+Acquire epoch forward
+~~~~~~~~~~~~~~~~~~~~~
+
+The wave's acquire epoch is read at T, from the wave of the operation at T, into a register of
+the epoch manager that reaches C with the operation. A read at C would start the hit and merge
+decisions with a select across every wave slot. The only writes to a wave epoch are made at C, so
+the register takes, in this order of priority:
+
+#. the new epoch, when the operation at C is a legal acquire of the same wave,
+#. the clamped epoch, when the operation at C advances the epoch and the epoch read at T is the
+   one the advance clamps,
+#. the epoch read at T.
+
+The carried epoch is therefore exactly what a read at C gives. The assertion
+``CarriedWaveEpoch`` of the epoch manager compares the two in every test, and the
+``epoch_window`` proof proves it.
 
 Tag RAM bypass
 ~~~~~~~~~~~~~~
@@ -631,7 +649,9 @@ atomic when its old line has passed C. A write, reduction or atomic acknowledged
 flag also stays out of the pool until its invalidate is admitted at A.
 
 The write-data channel sends each queued message's ``LinkBeats`` beats in request order, one beat
-per cycle while it holds a write-data credit. When a beat is taken, its byte mask is read from the
+per cycle while it holds a write-data credit. The head of the write-data queue is held in flops,
+because the entry it names is checked for pending data and freed in the same cycle by the store
+path or the atomic unit. When a beat is taken, its byte mask is read from the
 entry's registers into the output register, the data of a combining entry are registered as well,
 and the RAM of a write-combining entry is read. In the next cycle ``link_wd_data_o`` takes the
 RAM output, without a register of its own, so a
@@ -643,8 +663,9 @@ Response buffer and credits
 
 Every response beat is registered and then checked against the outstanding tags. The beats of a
 data response are assembled into one of ``RspLines`` line buffers (flops), and a complete line is
-queued in completion order and offered to stage A as a fill. The fill reads the line at D and
-frees it after its last D cycle.
+queued in completion order and offered to stage A as a fill. The head of that queue is held in
+flops, because its tag selects the MSHR's or the atomic unit's line, which stage A compares and
+arbitrates on in the same cycle. The fill reads the line at D and frees it after its last D cycle.
 
 The L2 starts with ``RspLines * LinkBeats`` response credits (12 in the large build, 16 in the
 small). The credit of a data beat is returned when its line is freed, and the credit of an

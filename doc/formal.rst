@@ -44,7 +44,8 @@ Proofs
      - ``al1_epoch_mgr``
      - 4 sets, 2 waves, 4-bit epochs
      - Every wave acquire epoch is younger than the retire threshold (4). The sweeper debt never
-       exceeds ``UrgentDebt - 1 + 2 * Sets``.
+       exceeds ``UrgentDebt - 1 + 2 * Sets``. The acquire epoch carried from T equals the epoch
+       of the wave at C.
      - prove
    * - ``epoch_window_line``
      - ``al1_epoch_mgr``
@@ -219,8 +220,9 @@ of ``make test``. They run beside the units' other assertions on the same rules,
      - the response credit rules of the proof
    * - ``epoch_window``, ``epoch_window_line``
      - ``al1_epoch_mgr``
-     - ``WaveEpochInWindow``, ``DebtBounded``
-     - every wave epoch is younger than the retire threshold, and the sweeper debt bound
+     - ``WaveEpochInWindow``, ``DebtBounded``, ``CarriedWaveEpoch``
+     - every wave epoch is younger than the retire threshold, the sweeper debt bound, and the
+       acquire epoch carried from T
    * - ``epoch_window``, ``epoch_window_line``
      - ``al1_tag_pipe``
      - ``LineEpochInWindow``
