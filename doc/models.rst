@@ -201,6 +201,10 @@ Sizes common to the runs: two waves, two MSHRs, one return entry per wave, one w
      - Two lines in one set, loads and acquires of both waves, remote writes, sweeper, fills,
        evictions. A 2-deep queue.
      - Stores, reductions, releases.
+   * - pipeline-epochs-wide
+     - The mix of pipeline-epochs at 3-bit epochs. At 2-bit epochs every advance clamps every wave
+       to the current epoch, so only this run can tell a missing acquire forward at T.
+     - Stores, reductions, releases.
    * - pipeline-evict
      - Two lines in one set, loads and stores of both waves, fills, evictions, read-modify-writes
        against fills. A 2-deep queue, one write tag.
@@ -242,6 +246,10 @@ of a run is on processor time.
      - 90,872
      - 579,788
      - 9
+   * - pipeline-epochs-wide
+     - 985,725
+     - 6,096,614
+     - 210
    * - pipeline-evict
      - 641,780
      - 2,435,703

@@ -618,9 +618,11 @@ Not run in ``make formal``:
 Model checking
 --------------
 
-``make model`` runs the six configurations of the model checking reference on one thread of a
+``make model`` runs the seven configurations of the model checking reference on one thread of a
 shared machine, each with its own liveness proof. Every run reports no error, reaches every cover
-of its operation mix and finishes within its limit of 300 s of processor time. What each run
+of its operation mix and finishes within its limit of 300 s of processor time. The
+pipeline-epochs-wide row was measured by the model's run script alone, with the settings that
+``make model`` gives it, and the other rows by ``make model`` before that run was added to it. What each run
 leaves out is listed in the model checking reference.
 
 .. list-table::
@@ -651,6 +653,10 @@ leaves out is listed in the model checking reference.
      - 90,872
      - 579,788
      - 9
+   * - pipeline-epochs-wide
+     - 985,725
+     - 6,096,614
+     - 210
    * - pipeline-evict
      - 641,780
      - 2,435,703

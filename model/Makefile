@@ -7,7 +7,8 @@ PROTOCOL_EPOCHS =
 PROTOCOL_RELEASES = LineCount=1 UseLoads=0 UseRemote=0 UseReleases=1 WriteTagCount=2
 PROTOCOL_WIDE = EpochW=4 UseStores=0 UseReductions=0 UseSystem=0
 
-# pipeline runs: writes and releases on one line, epochs and loads on two lines, evictions
+# pipeline runs: writes and releases on one line, epochs and loads on two lines (also at 3-bit
+# epochs, the narrowest width at which the acquire forward decides a hit), evictions
 PIPELINE_DATA =
 PIPELINE_EPOCHS = LineCount=2 QueueDepth=2 OtherWaveOps=0 WriteTagCount=1 UseAcquires=1 UseRemote=1 UseStores=0 UseReductions=0 UseReleases=0
 PIPELINE_EVICT = LineCount=2 QueueDepth=2 OtherWaveOps=1 WriteTagCount=1 UseReductions=0 UseReleases=0
@@ -24,6 +25,7 @@ protocol:
 pipeline:
 	$(RUN) pipeline.m pipeline-data $(BUILD_DIR) $(THREADS) $(PIPELINE_DATA)
 	$(RUN) pipeline.m pipeline-epochs $(BUILD_DIR) $(THREADS) $(PIPELINE_EPOCHS)
+	$(RUN) pipeline.m pipeline-epochs-wide $(BUILD_DIR) $(THREADS) $(PIPELINE_EPOCHS) EpochW=3
 	$(RUN) pipeline.m pipeline-evict $(BUILD_DIR) $(THREADS) $(PIPELINE_EVICT)
 
 # the plan as first written and single faults, each of which must be found
