@@ -212,50 +212,8 @@ Sizes common to the runs: two waves, two MSHRs, one return entry per wave, one w
 
 All pipeline runs allow at most three operations between T and W at once.
 
-``make model`` measured the following on one thread of a shared machine, each run including its
-own liveness proof. The whole target took 7 min 55 s with generation and compilation, so each
-model takes less than four minutes. A second run of the same models under a load average near 20
-gave the same state counts and took up to 2.7 times as long in wall time, which is why the limit
-of a run is on processor time.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 25 25 20
-
-   * - Run
-     - States
-     - Rules fired
-     - Seconds
-   * - protocol-epochs
-     - 1,487,268
-     - 12,205,154
-     - 129
-   * - protocol-releases
-     - 738,368
-     - 4,958,196
-     - 44
-   * - protocol-wide
-     - 442,905
-     - 2,260,374
-     - 21
-   * - pipeline-data
-     - 881,766
-     - 3,766,812
-     - 82
-   * - pipeline-epochs
-     - 90,872
-     - 579,788
-     - 9
-   * - pipeline-epochs-wide
-     - 985,725
-     - 6,096,614
-     - 210
-   * - pipeline-evict
-     - 641,780
-     - 2,435,703
-     - 82
-
-Every run reports no error and reaches every cover of its mix.
+Each run is limited to 300 s of processor time rather than wall time, so that a loaded machine
+does not fail it. The state counts and times of ``make model`` are in the sign-off reference.
 
 Plan switches and faults
 ------------------------
