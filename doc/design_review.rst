@@ -281,3 +281,26 @@ otherwise.
        test read what the five-cycle bound allows and only the two assertions failed. On a copy in
        which an invalidate waits behind the front side, the test failed on loads that returned
        failed bytes.
+   * - RR-13
+     - The acquire epoch is read at T and carried to C with a forward for an acquire or clamp of
+       the same wave at C. The pipeline model ran the forward only at 2-bit epochs, where every
+       advance clamps every wave to the current epoch, so a model without the acquire forward
+       gave the same hits and could not fail.
+     - low
+     - ``make model`` also runs the epoch mix at 3-bit epochs (pipeline-epochs-wide). The RTL
+       compares the carried epoch with a read at C in every test (``CarriedWaveEpoch``), and the
+       proof ``epoch_window`` proves the same equality.
+     - pipeline-epochs-wide, and the fault run mutant-no-acquire-forward at 3-bit epochs, which
+       finds a stale hit. ``corner_epoch_forward`` places both forwards on both builds.
+   * - RR-14
+     - The in-place result is written into the write-combining entry at W. The plan named only
+       stores in the bank schedule, the same-line hold and the reservations at A, so a store to
+       the same line, or a second workgroup atomic, admitted in the next cycle would read the
+       line before the result was written, and a store of another line could meet the result at
+       the entry data's one write port.
+     - moderate
+     - Plan text only. Stage A already books a store's bank read and write slots and the
+       same-line hold for every workgroup atomic and reserves a write-combining entry for it.
+       The microarchitecture reference now says so.
+     - ``wc_inplace`` (a second in-place atomic and a store right behind an in-place atomic),
+       assertion ``StoreMeetsAmoResult``. Not run on a design without the booking.
