@@ -4,7 +4,9 @@ Design review
 The microarchitecture was reviewed before design work by reviewers who had only the requirements
 and the plan. They worked concrete cases through it and reported only faults they could show with
 a failing case. A second review of the plan added the findings SR-1 to SR-5, and a review of the
-running block added RR-1 to RR-12. The table keeps each finding, its severity, the fix now in the
+running block added RR-1 to RR-12. A review of the changes that cut paths between units (the
+acquire epoch read at T, the in-place result leaving the data banks at W and the drain request
+formed from registers) added RR-13 and RR-14. The table keeps each finding, its severity, the fix now in the
 design and the test that covers it. A test named here fails without its fix unless the row says
 otherwise.
 
