@@ -307,6 +307,8 @@ module al1_link
       .read_out_i     (read_out_q),
       .write_wait_i   (write_wait_q),
       .write_data_i   (write_data_q),
+      .req_valid_i    (link_req_valid_o),
+      .req_tag_i      (link_req_o.tag),
       .rsp_done_o     (rsp_done),
       .rsp_done_tag_o (rsp_done_tag),
       .rsp_abort_o    (rsp_abort),

@@ -17,6 +17,10 @@ module al1_rsp_buf
     input logic [WriteTags-1:0] write_wait_i,
     input logic [WriteTags-1:0] write_data_i,
 
+    // request on the request channel in this cycle
+    input logic      req_valid_i,
+    input link_tag_t req_tag_i,
+
     // responses ended by a beat, and partial responses cut off
     output logic      rsp_done_o,
     output link_tag_t rsp_done_tag_o,
@@ -124,6 +128,7 @@ module al1_rsp_buf
   logic                                                       is_last;
   logic                                                       credited;
   logic                                                       tag_known;
+  logic                                                       tag_fresh;
   logic                                                       same_tag;
   logic                                                       abort;
   logic                                                       abort_real;
@@ -200,6 +205,11 @@ module al1_rsp_buf
   assign write_ack_tags = write_wait_i & ~write_data_i;
   assign write_data_tags = write_wait_i & write_data_i;
 
+  // The tag state already counts the request that is on the request channel now, but the beat
+  // was registered a cycle earlier, before the L2 could have seen that request. Its tag is taken
+  // as not outstanding, so a stray beat is never matched to a request sent after it.
+  assign tag_fresh = req_valid_i && req_tag_i == in_q.tag;
+
   always_comb begin
     is_data  = in_q.kind == LINK_RSP_DATA;
     is_last  = in_q.beat == LinkBeatW'(LinkBeats - 1);
@@ -209,6 +219,7 @@ module al1_rsp_buf
     end else begin
       tag_known = is_data && read_known_all[tag_index];
     end
+    if (tag_fresh) tag_known = 1'b0;
   end
 
   // free line for a new response
@@ -552,6 +563,24 @@ module al1_rsp_buf
     end
   end
   `AL1_ASSERT(CreditsConserved, held_sum == (CreditW + 3)'(Credits))
+
+  // A beat is taken only for a tag that was outstanding in the cycle the beat was on the link.
+  logic [TagSpace-1:0] read_out_past_q;
+  logic [TagSpace-1:0] write_wait_past_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_out_past_q   <= '0;
+      write_wait_past_q <= '0;
+    end else begin
+      read_out_past_q   <= read_known_all;
+      write_wait_past_q <= TagSpace'(write_wait_i);
+    end
+  end
+
+  `AL1_ASSERT(
+      TakenTagSentBefore,
+      start || ack_ok |-> (tag_write ? write_wait_past_q[tag_index] : read_out_past_q[tag_index]))
 
   // responses without a line
   `AL1_ASSERT(

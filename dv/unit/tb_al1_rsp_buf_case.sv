@@ -78,6 +78,8 @@ module tb_al1_rsp_buf_case
   logic       [    Mshrs-1:0] read_out;
   logic       [WriteTags-1:0] write_wait;
   logic       [WriteTags-1:0] write_data;
+  logic                       req_valid;
+  link_tag_t                  req_tag;
   logic                       rsp_done;
   link_tag_t                  rsp_done_tag;
   logic                       rsp_abort;
@@ -109,6 +111,8 @@ module tb_al1_rsp_buf_case
       .read_out_i       (read_out),
       .write_wait_i     (write_wait),
       .write_data_i     (write_data),
+      .req_valid_i      (req_valid),
+      .req_tag_i        (req_tag),
       .rsp_done_o       (rsp_done),
       .rsp_done_tag_o   (rsp_done_tag),
       .rsp_abort_o      (rsp_abort),
@@ -361,6 +365,22 @@ module tb_al1_rsp_buf_case
 
   // inputs for one cycle, driven after the falling edge
   function automatic void drive();
+    // a newly issued tag has its request on the request channel in its first cycle
+    req_valid = 1'b0;
+    req_tag   = link_tag_t'($urandom());
+    for (int unsigned i = 0; i < Mshrs; i++) begin
+      if (!req_valid && read_out_q[i] && !read_out[i]) begin
+        req_valid = 1'b1;
+        req_tag   = read_tag(LinkIdxW'(i));
+      end
+    end
+    for (int unsigned i = 0; i < WriteTags; i++) begin
+      if (!req_valid && write_busy_q[i] && !write_wait[i]) begin
+        req_valid = 1'b1;
+        req_tag   = write_tag(LinkIdxW'(i));
+      end
+    end
+
     for (int unsigned i = 0; i < Mshrs; i++) read_out[i] = read_out_q[i];
     for (int unsigned i = 0; i < WriteTags; i++) begin
       write_wait[i] = write_busy_q[i];
