@@ -92,6 +92,7 @@ module tb_l2_model
   int unsigned                read_error_permille = 0;
   int unsigned                ack_error_permille = 0;
   int unsigned                unknown_tag_permille = 0;
+  bit                         unknown_tag_lowest = 1'b0;
   logic        [         7:0] error_kinds = '1;
   int unsigned                read_tags = 1 << LinkIdxW;
   int unsigned                write_tags = 1 << LinkIdxW;
@@ -115,6 +116,8 @@ module tb_l2_model
   int unsigned                read_errors_injected = 0;
   int unsigned                ack_errors_injected = 0;
   int unsigned                unknown_tags_injected = 0;
+  int unsigned                unknown_tags_early = 0;
+  cycle_t                     unknown_sent_at             [link_tag_t];
   int unsigned                overcredits_injected = 0;
   int unsigned                atomic_errors_injected = 0;
   int unsigned                atomic_cuts_injected = 0;
@@ -214,6 +217,12 @@ module tb_l2_model
 
   task automatic set_unknown_tag_rate(int permille);
     unknown_tag_permille = permille;
+  endtask
+
+  // Unknown-tag beats take the lowest write tag the model holds free, which is usually the tag
+  // of the L1's next write-pool request, and are acknowledgements or data beats 0 at random.
+  task automatic set_unknown_tag_lowest(bit lowest);
+    unknown_tag_lowest = lowest;
   endtask
 
   task automatic set_tag_limits(int reads, int writes);
@@ -478,6 +487,7 @@ module tb_l2_model
     if ((kind == LINK_REDUCE || kind == LINK_ATOMIC) && link_req_i.amo > AMO_XOR) begin
       violation($sformatf("unknown atomic opcode %0d", link_req_i.amo));
     end
+    if (unknown_sent_at.exists(tag) && unknown_sent_at[tag] + 2 == cycle) unknown_tags_early++;
     if (tag_busy.exists(tag)) begin
       violation($sformatf("tag 0x%0h reused while outstanding", tag));
       tag_busy[tag]++;
@@ -754,7 +764,7 @@ module tb_l2_model
       if (!tag_busy.exists(tag)) candidates.push_back(tag);
     end
     if (candidates.size() < 2) return 1'b0;
-    k     = $urandom % candidates.size();
+    k     = unknown_tag_lowest ? 0 : $urandom % candidates.size();
     first = candidates[k];
     candidates.delete(k);
     second = candidates[$urandom%candidates.size()];
@@ -1035,6 +1045,7 @@ module tb_l2_model
         stage_rsp     = '{tag: first, kind: LINK_RSP_ACK, error: 1'b0, beat: '0};
         stage_data    = '0;
         stage_alt_tag = second;
+        if (unknown_tag_lowest && $urandom % 2 == 0) stage_rsp.kind = LINK_RSP_DATA;
         rsp_credits--;
         unknown_tags_injected++;
         beats_sent++;
@@ -1180,6 +1191,9 @@ module tb_l2_model
       link_rsp_data_o  <= stage_data;
       if (stage_valid && stage_unknown && link_req_valid_i && link_req_i.tag == stage_rsp.tag) begin
         link_rsp_o.tag <= stage_alt_tag;
+        unknown_sent_at[stage_alt_tag] = cycle;
+      end else if (stage_valid && stage_unknown) begin
+        unknown_sent_at[stage_rsp.tag] = cycle;
       end
     end
   end

@@ -769,6 +769,37 @@ task automatic regs_test_unknown_tag();
   regs_clear_errors();
 endtask
 
+// Unknown-tag beats that mostly carry the tag of the next write-pool request, so that many
+// arrive in the cycle just before that request and must be dropped.
+task automatic regs_test_unknown_tag_next();
+  line_addr_t pool[$];
+  for (int unsigned i = 0; i < 6; i++) pool.push_back(line_at(14 + i % 3, 10 + i));
+  u_l2.set_random_latency(4, 40);
+  u_l2.set_unknown_tag_lowest(1'b1);
+  u_l2.set_unknown_tag_rate(300);
+  for (int unsigned n = 0; n < 1500; n++) begin
+    int unsigned w = $urandom_range(Waves - 1, 0);
+    int unsigned kind = $urandom_range(99, 0);
+    line_addr_t  line = kind < 10 ? fresh_line() : pool[$urandom_range(pool.size()-1, 0)];
+    while (u_coal.queued() > 3) @(posedge clk);
+    if (kind < 30) void'(send_load(w, line, random_mask()));
+    else if (kind < 55) void'(send_store(w, line, random_mask()));
+    else if (kind < 70) begin
+      void'(send_atomic(w, line, '1, AMO_ADD, 1'b0, 1'b1, SCOPE_DEV, atomic_operands(1'b0)));
+    end else if (kind < 80) void'(send_reduce(w, line, '1));
+    else if (kind < 92) void'(send_release(w, scope_e'($urandom_range(2, 0))));
+    else wait_cycles($urandom_range(10, 1));
+  end
+  u_l2.set_unknown_tag_rate(0);
+  u_l2.set_unknown_tag_lowest(1'b0);
+  regs_settle();
+  $display("%0d unknown-tag beats injected, %0d of them in the cycle before a request with their tag",
+           u_l2.unknown_tags_injected, u_l2.unknown_tags_early);
+  if (u_l2.unknown_tags_early == 0) u_ref.fail("no unknown-tag beat came just before its request");
+  regs_expect_error(1 << ERR_LINK_TAG, 0, '0, "unknown tags of the next request");
+  regs_clear_errors();
+endtask
+
 // reset in mid-traffic, with a request waiting at the front side through the reset
 task automatic regs_reset_now(int unsigned kind);
   logic [ApbDataW-1:0] data;
@@ -907,4 +938,5 @@ endtask
 `TB_TEST("link_read_error", regs_test_read_error())
 `TB_TEST("link_ack_error", regs_test_ack_error())
 `TB_TEST("link_unknown_tag", regs_test_unknown_tag())
+`TB_TEST("link_unknown_tag_next", regs_test_unknown_tag_next())
 `TB_TEST("reset_traffic", regs_test_reset())
