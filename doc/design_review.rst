@@ -4,7 +4,7 @@ Design review
 The microarchitecture was reviewed before design work by reviewers who had only the requirements
 and the plan. They worked concrete cases through it and reported only faults they could show with
 a failing case. A second review of the plan added the findings SR-1 to SR-5, and a review of the
-running block added RR-1 to RR-12. The table keeps each finding, its severity, the fix now in the
+running block added RR-1 to RR-13. The table keeps each finding, its severity, the fix now in the
 design and the test that covers it. A test named here fails without its fix unless the row says
 otherwise.
 
@@ -283,3 +283,19 @@ otherwise.
        test read what the five-cycle bound allows and only the two assertions failed. On a copy in
        which an invalidate waits behind the front side, the test failed on loads that returned
        failed bytes.
+   * - RR-13
+     - The response buffer classifies a beat in the cycle after it arrives, against tag state that
+       already holds the request sent in that cycle. An L2 sends a beat with a write tag that
+       neither side holds, and the L1 sends its next request with that tag in the following
+       cycle. The beat is taken as that request's acknowledgement or as beat 0 of its atomic
+       response, so a release can complete before its write is performed, an atomic that the L2
+       performs is reported failed, and the tag is reused while the L2 still holds the request.
+     - serious
+     - A beat whose tag is that of the request on the request channel in the cycle of its
+       classification is handled as one whose tag is not outstanding (assertion
+       ``TakenTagSentBefore``). The interface specification states the cycle from which a tag is
+       outstanding.
+     - ``link_unknown_tag_next`` (unknown-tag beats with the lowest free write tag, counting those
+       that come in the cycle before a request with their tag) and ``amoerr_mixed`` at seed 2 on
+       the large build, where a cut with an unknown tag came in the cycle before a returning
+       atomic with that tag.

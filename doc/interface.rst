@@ -425,6 +425,9 @@ is lost. The terms below are used in the table.
 * An outstanding data tag is the tag of a read or of a returning atomic whose response has not yet
   completed or been cut off. An outstanding acknowledgement tag is the tag of any other
   write-pool request whose acknowledgement has not arrived.
+* A tag becomes outstanding in the cycle in which its request is on the request channel. A beat in
+  that cycle or later can answer the request, and a beat in an earlier cycle never does, even
+  when the tag is the one that the next request will use.
 * A data response is being assembled from its beat 0 until its last beat, or until it is cut off.
 * A non-continuing beat is a beat within the credits that arrives while a data response is being
   assembled and is not the next beat of that response. It may have another tag, be an
