@@ -684,9 +684,17 @@ model meant to do, and the block returned the atomic with the error flag in its 
 reported it on the wave's next release, as the interface specification requires. With the model
 giving such a message its owner as described above, the four tests passed at seed 1 on both
 builds, and ``amoerr_mixed`` passed at seeds 1 to 3 on the small build and at seeds 1 and 3 on
-the large build. At seed 2 on the large build it fails in cycle 6272 on the L2 model's check that
-a write tag (here 0x4e) is not reused while its response is outstanding. That failure has not
-been analysed, and the test stays listed as failing.
+the large build.
+
+At seed 2 on the large build ``amoerr_mixed`` then failed in cycle 6272 on the L2 model's check
+that a write tag is not reused while its request is outstanding. The L2 model cut off the
+response of returning atomic tag 0x44 with beat 0 of a tag it held free, 0x4e, and the block put
+its next returning atomic on the request channel with tag 0x4e in the following cycle. The block
+took the earlier beat as beat 0 of that atomic's response, completed the atomic with the error
+flag when the next beat cut it off, freed the tag once its error fill had passed C and its
+invalidate was admitted, and sent a system release with tag 0x4e while the L2 still held the
+atomic. The block was wrong, because a beat never answers a request sent after it (design review
+RR-13). With the fix ``amoerr_mixed`` passed at seeds 1 to 3 on both builds.
 
 The faults below are deliberate test bugs, planted by hand in a copy of the RTL and never in the
 product, to show that the reference model catches a returning-atomic error that goes wrong. They
