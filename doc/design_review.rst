@@ -298,4 +298,5 @@ otherwise.
      - ``link_unknown_tag_next`` (unknown-tag beats with the lowest free write tag, counting those
        that come in the cycle before a request with their tag) and ``amoerr_mixed`` at seed 2 on
        the large build, where a cut with an unknown tag came in the cycle before a returning
-       atomic with that tag.
+       atomic with that tag. ``amoerr_mixed`` fails there without the fix.
+       ``link_unknown_tag_next`` has not been run on a copy without the fix.
