@@ -6,8 +6,8 @@ and the plan. They worked concrete cases through it and reported only faults the
 a failing case. A second review of the plan added the findings SR-1 to SR-5, and a review of the
 running block added RR-1 to RR-12. A review of the changes that cut paths between units (the
 acquire epoch read at T, the in-place result leaving the data banks at W and the drain request
-formed from registers) added RR-13 and RR-14. The table keeps each finding, its severity, the fix now in the
-design and the test that covers it. A test named here fails without its fix unless the row says
+formed from registers) added RR-13 and RR-14, and a fault that a random test found added RR-15.
+The table keeps each finding, its severity, the fix now in the design and the test that covers it. A test named here fails without its fix unless the row says
 otherwise.
 
 .. list-table::
@@ -306,3 +306,20 @@ otherwise.
        The microarchitecture reference now says so.
      - ``wc_inplace`` (a second in-place atomic and a store right behind an in-place atomic),
        assertion ``StoreMeetsAmoResult``. Not run on a design without the booking.
+   * - RR-15
+     - The response buffer classifies a beat in the cycle after it arrives, against tag state that
+       already holds the request sent in that cycle. An L2 sends a beat with a write tag that
+       neither side holds, and the L1 sends its next request with that tag in the following
+       cycle. The beat is taken as that request's acknowledgement or as beat 0 of its atomic
+       response, so a release can complete before its write is performed, an atomic that the L2
+       performs is reported failed, and the tag is reused while the L2 still holds the request.
+     - serious
+     - A beat whose tag is that of the request on the request channel in the cycle of its
+       classification is handled as one whose tag is not outstanding (assertion
+       ``TakenTagSentBefore``). The interface specification states the cycle from which a tag is
+       outstanding.
+     - ``link_unknown_tag_next`` (unknown-tag beats with the lowest free write tag, counting those
+       that come in the cycle before a request with their tag) and ``amoerr_mixed`` at seed 2 on
+       the large build, where a cut with an unknown tag came in the cycle before a returning
+       atomic with that tag. ``amoerr_mixed`` fails there without the fix.
+       ``link_unknown_tag_next`` has not been run on a copy without the fix.
