@@ -706,7 +706,7 @@ took the earlier beat as beat 0 of that atomic's response, completed the atomic 
 flag when the next beat cut it off, freed the tag once its error fill had passed C and its
 invalidate was admitted, and sent a system release with tag 0x4e while the L2 still held the
 atomic. The block was wrong, because a beat never answers a request sent after it (design review
-RR-13). With the fix ``amoerr_mixed`` passed at seeds 1 to 3 on both builds.
+RR-15). With the fix ``amoerr_mixed`` passed at seeds 1 to 3 on both builds.
 
 The faults below are deliberate test bugs, planted by hand in a copy of the RTL and never in the
 product, to show that the reference model catches a returning-atomic error that goes wrong. They
