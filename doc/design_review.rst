@@ -322,4 +322,5 @@ otherwise.
        that come in the cycle before a request with their tag) and ``amoerr_mixed`` at seed 2 on
        the large build, where a cut with an unknown tag came in the cycle before a returning
        atomic with that tag. ``amoerr_mixed`` fails there without the fix.
-       ``link_unknown_tag_next`` has not been run on a copy without the fix.
+       ``link_unknown_tag_next`` fails on a copy without the fix (small build, seed 1), on
+       ``TakenTagSentBefore``.
