@@ -7,8 +7,8 @@ cache is write-through, no-write-allocate and never snooped. A line carries the 
 miss was issued, a wave keeps the epoch of its last acquire, and a lookup hits only on a line not
 older than the wave's epoch, so an acquire costs a few cycles whatever the cache size.
 
-This is release 1.0 (`ID` reads 0x414C3110). It is not signed off, because the layout flow has
-taken only the register block to sign-off (see Known issues).
+The design is version 1.0 (`ID` reads 0x414C3110), which is not yet released, because the layout
+flow has taken only the register block to sign-off (see Known issues).
 
 ```
   coalescer                                                   APB
@@ -81,9 +81,10 @@ packages and then runs `make lint test coverage elab formal mutants` one target 
 | `make coverage` | merges the coverage of the last complete `make test` and checks the test plan's goals |
 | `make elab` | Yosys checks each flattened build for latches, combinational loops and multiply driven nets |
 | `make formal` | every SymbiYosys proof in `dv/formal` |
-| `make mutants` | every fault of `dv/mutants.tsv` against its test, and the eqy proofs of the survivors |
+| `make mutants` | every fault of `dv/mutants.tsv` and `dv/planted_faults.tsv` against its test, and the eqy proofs of the survivors |
 | `make sweep`, `make model` | outside CI: epoch and random tests on every build of `SWEEP_ALL` (`dv/tests_epoch.mk`), the Murphi models |
-| `make synth`, `make pnr` | outside CI: ASAP7 synthesis of the large build, layout of one unit (`PNR_UNIT=<module> PNR_PARAMS="<name> <value> ..."`) |
+| `make synth` | outside CI: ASAP7 synthesis of the large build with its units kept apart, timed before placement; fails on negative slack or on a path between units with less than 222 ps |
+| `make pnr` | outside CI: layout of one unit (`PNR_UNIT=<module> PNR_PARAMS="<name> <value> ..."`), or with `PNR_STOP=synth` only its synthesis, timed with its port budgets |
 | `make gates-reset`, `make gates` | outside CI: a `make pnr` netlist from unknown state in Icarus, and in one top-level test |
 
 `make test` takes `SEED=` (default 1), `TEST_TIMEOUT=`, `JOBS=`, `BUILDS=`, `TESTS_LARGE=` and
@@ -94,7 +95,7 @@ packages and then runs `make lint test coverage elab formal mutants` one target 
 | Path | Contents |
 | --- | --- |
 | `rtl/` | design sources, file lists, assertion macros, build packages (`cfg/`), RAM wrappers (`ram/`), lint waivers (`lint/`) |
-| `dv/` | testbenches (`tb/`, `unit/`), proofs (`formal/`, `eqy/`), gate-level script (`gates/`), RAM macro models (`macros/`), mutant table |
+| `dv/` | testbenches (`tb/`, `unit/`), proofs (`formal/`, `eqy/`), gate-level script (`gates/`), RAM macro models (`macros/`), drawn and planted fault tables |
 | `model/`, `syn/`, `include/` | Murphi models, ORFS configuration with SDC and report scripts, C register header |
 | `doc/` | interface specification, register reference, microarchitecture, atomic unit, design review, test plan, formal proofs, models |
 | `doc/signoff.rst` | sign-off results with their parameters and what was not run |
