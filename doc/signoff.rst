@@ -61,8 +61,11 @@ Synthesis
 
 ``make synth`` synthesizes the large build with each of the nine units of ``al1_top`` kept as a
 module of its own, and times the whole netlist at the slow corner before placement, on data pins, at
-2,222 ps. Paths between units are therefore timed as well. No endpoint fails. The small build is not
-synthesized. Area is that of the cells and macros, and flops count every sequential cell.
+2,222 ps. Paths between units are therefore timed as well. The target fails on negative slack, and
+on any pair of units (``al1_top``'s own logic and the block's ports counting as one) whose worst
+path has less than 222 ps, a tenth of the period, because no layout run of a single unit sees the
+wires between units. The small build is not synthesized. Area is that of the cells and macros, and
+flops count every sequential cell.
 
 .. list-table::
    :header-rows: 1
@@ -77,104 +80,130 @@ synthesized. Area is that of the cells and macros, and flops count every sequent
      - Worst slack of paths ending in it
    * - ``u_tag_pipe``
      - ``al1_tag_pipe``
-     - 16,795
+     - 16,654
      - 4,103
-     - 4,570.3 um2
+     - 4,582.9 um2
      - 8
-     - +151.7 ps
+     - +265.9 ps
    * - ``u_epoch_mgr``
      - ``al1_epoch_mgr``
-     - 4,607
-     - 461
-     - 589.1 um2
+     - 4,349
+     - 473
+     - 567.4 um2
      - 0
-     - +395.9 ps
+     - +592.0 ps
    * - ``u_mshr``
      - ``al1_mshr``
-     - 31,860
+     - 32,208
      - 4,034
-     - 4,228.1 um2
+     - 4,249.5 um2
      - 0
-     - +322.5 ps
+     - +446.7 ps
    * - ``u_data_banks``
      - ``al1_data_banks``
-     - 50,454
-     - 4,424
-     - 28,327.4 um2
+     - 48,072
+     - 4,555
+     - 28,153.0 um2
      - 8
-     - +552.9 ps
+     - +701.7 ps
    * - ``u_ret_path``
      - ``al1_ret_path``
-     - 32,168
+     - 32,228
      - 5,621
      - 9,342.4 um2
      - 17
-     - +43.3 ps
+     - +268.3 ps
    * - ``u_store_path``
      - ``al1_store_path``
-     - 43,651
-     - 6,223
-     - 10,020.6 um2
+     - 45,786
+     - 6,221
+     - 10,127.8 um2
      - 18
-     - +115.1 ps
+     - +308.5 ps
    * - ``u_link``
      - ``al1_link``
-     - 48,975
-     - 9,091
-     - 6,759.2 um2
+     - 45,810
+     - 9,092
+     - 6,667.9 um2
      - 0
-     - +205.1 ps
+     - +332.8 ps
    * - ``u_atomic``
      - ``al1_atomic``
-     - 217,231
-     - 29,722
-     - 27,809.7 um2
+     - 220,866
+     - 29,869
+     - 28,074.9 um2
      - 0
-     - +202.3 ps
+     - +323.5 ps
    * - ``u_regs``
      - ``al1_regs``
-     - 2,161
+     - 2,151
      - 404
-     - 334.7 um2
+     - 335.5 um2
      - 0
-     - +537.9 ps
+     - +770.5 ps
    * - top level
      - ``al1_top``
      - 881
      - 0
      - 77.6 um2
      - 0
-     - +185.1 ps (outputs)
+     - +302.7 ps (outputs)
    * - whole design
      -
-     - 448,783
-     - 64,083
-     - 92,059.1 um2
+     - 449,005
+     - 64,372
+     - 92,179.0 um2
      - 51
-     - +43.3 ps
+     - +265.9 ps
+
+No endpoint fails. Of the 83 pairs of units that have a path, the worst are the following. Every
+other pair has more than 440 ps.
 
 .. list-table::
    :header-rows: 1
-   :widths: 80 20
+   :widths: 22 58 20
 
-   * - Path
+   * - Pair
+     - Worst path
      - Slack
-   * - Worst path: from the operation register of stage C, through the wave's acquire epoch from
-       the epoch manager, the tag compare and the MSHR file's merge decision, into the slot
-       references of the return path
-     - +43.3 ps
-   * - Worst path into the store path: from a combining entry's state, through the drain request
-       and the tag pipe's arbiter, into the release queues
-     - +115.1 ps
-   * - Combining accumulate path of design review DR-13
-     - +723.1 ps
+   * - store path to tag pipe
+     - a release queue entry of the write tracking, through the store path's internal request
+       (``wc_int``) and the arbiter of stage A, to the tag arrays' read enable
+     - +265.9 ps
+   * - epoch manager to return path
+     - the current epoch, through the line age and hit at C and the MSHR file's merge decision, to
+       the slot references of the return path
+     - +268.3 ps
+   * - store path to ``al1_top``
+     - the same release queue entry to ``req_ready_o``
+     - +302.7 ps
+   * - store path to store path
+     - the same entry, through the arbiter of stage A and back into the release queues
+     - +308.5 ps
+   * - epoch manager to store path
+     - the current epoch, through the in-place decision at C and the atomic unit's join of the
+       write tracking, to the per-wave write counters
+     - +309.7 ps
+   * - epoch manager to atomic unit
+     - the current epoch, through the in-place decision at C, to the combining entries' phases
+     - +323.5 ps
+   * - epoch manager to L2 link
+     - the current epoch, through the in-place decision at C and the atomic unit's push, to the
+       outbound queue
+     - +332.8 ps
+
+The combining accumulate path of design review DR-13, from the bypass register of the accumulate
+stage through the lane ALU into the entry data, has +728.4 ps.
+
+This run was made on the design before the fix of design review RR-15, which adds a compare of the
+request tag to the response buffer inside the L2 link.
 
 Two arrays of more than 4,096 bits are kept in flops. The combining entry data (16 lines) are
 read twice and written once in every cycle of the hot-counter case, so a RAM would need two copies
 of 16 macros (design review DR-13). The six response lines would use 6 of the 64 rows of 16
-macros, about the area of the flops. The write-combining entry data are written into their macros
-from a stage of flops, because a trial that wrote them straight from stage C failed by 298.7 ps on
-1,042 endpoints.
+macros, about the area of the flops. Stores reach the write-combining entry data through a stage
+of flops, because a trial that wrote them straight from stage C failed by 298.7 ps on 1,042
+endpoints.
 
 Layout
 ------
