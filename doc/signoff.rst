@@ -236,8 +236,12 @@ A layout run fails when
 Units
 ~~~~~
 
-Cells are those of the unit's own synthesis in ``make pnr PNR_STOP=cts``, or of ``make synth``
-where marked. Trees are unrepaired, from ``make pnr PNR_STOP=cts``.
+Cells are those of the unit's own synthesis in ``make pnr PNR_STOP=cts``, or of the target
+marked. Trees are unrepaired, from ``make pnr PNR_STOP=cts``. The atomic unit has no parameter
+that brings it under 40,000 cells (88,188 at its smallest sizes), so it is laid out in four parts,
+one level down: the entry control with the returning-atomic tag table, the accumulate stage, the
+lane ALU and the entry data. A part over 40,000 cells at the large build's sizes takes the
+smallest swept sizes that bring it under.
 
 .. list-table::
    :header-rows: 1
@@ -263,10 +267,11 @@ where marked. Trees are unrepaired, from ``make pnr PNR_STOP=cts``.
      - routed, fails fast-corner hold (see Routed runs)
    * - ``al1_epoch_mgr``
      - large build
-     - 4,607 (``make synth``)
+     - 3,915 (``make pnr PNR_STOP=synth``)
      -
      - 140 ps, routed tree
-     - routed at 118 ps, fails the tree check, and no run at 140 ps has completed
+     - routed at 118 ps before the acquire epoch was read at T, and failed the tree check. Not
+       laid out since
    * - ``al1_mshr``
      - large build
      - 31,860 (``make synth``)
@@ -281,30 +286,49 @@ where marked. Trees are unrepaired, from ``make pnr PNR_STOP=cts``.
      - stopped in detailed routing (see Stopped runs)
    * - ``al1_data_banks``
      - ``Banks 2``
-     - 34,373, 8 macros (50,454 at the large build, 46,808 at 16 KB with four banks)
-     - 410.2 to 614.7 ps, 301.0 to 457.5 ps
+     - 34,182, 8 macros (48,072 at the large build in ``make synth``)
+     - 410.2 to 614.7 ps, 301.0 to 457.5 ps (before the in-place result left from registers)
      - 324 ps
-     - stopped after the clock tree (see Stopped runs)
+     - stopped after the clock tree before the in-place result left from registers (see Stopped
+       runs), not laid out since
    * - ``al1_link``
      - ``RspLines 4``
      - 35,283 (41,925 at the large build, over 40,000 with ``Mshrs 16``, ``WriteTags 32`` or
        ``LinkBytes 32``)
      - 292.7 to 342.1 ps, 196.9 to 235.5 ps
      - 231 ps
-     - not laid out
+     - met sign-off before its fill offer and write-data head were registered and before the fix
+       of design review RR-15 (see Routed runs), not laid out since
    * - ``al1_store_path``
-     - large build
-     - 43,651 (``make synth``)
+     - ``Waves 8``
+     - 30,792, 18 macros (46,120 at the large build)
      -
      - none
-     - not laid out, over 40,000 cells, and not synthesized at reduced sizes
-   * - ``al1_atomic``
+     - not laid out, and no tree measured
+   * - ``al1_cmb_ctrl`` (atomic unit)
      - ``Waves 2 CmbEntries 4 WriteTags 32 LinkBytes 32``
-     - 88,188
+     - 18,479 (57,009 at the large build)
      -
      - none
-     - not laid out, because the line-wide ALU (24,300 cells alone) and the line-wide stage,
-       staging and accumulate registers scale with no swept parameter
+     - not laid out, and no tree measured
+   * - ``al1_cmb_accum`` (atomic unit)
+     - large build
+     - 17,249
+     -
+     - none
+     - not laid out, and no tree measured
+   * - ``al1_amo_alu`` (atomic unit)
+     - large build (``Bytes 128``)
+     - 24,300
+     -
+     - none
+     - not laid out, and no tree measured
+   * - ``al1_cmb_data`` (atomic unit)
+     - ``CmbEntries 4``
+     - 31,361 (121,807 at the large build)
+     -
+     - none
+     - not laid out, and no tree measured
 
 Routed runs
 ~~~~~~~~~~~
@@ -334,6 +358,16 @@ leave out fill and tap cells. Every run routed every net with no router DRC viol
      - +983.0 / +37.8 ps
      - 123.7 to 141.1 ps
      - meets sign-off
+   * - ``al1_link``
+     - ``RspLines 4``
+     - 231 ps
+     - 39,288
+     - 5,569.0 um2
+     - +386.1 / +86.3 ps
+     - +812.6 / +0.8 ps
+     - 213.0 to 254.1 ps
+     - meets sign-off, on the RTL before the fill offer and write-data head were registered and
+       before the fix of design review RR-15
    * - ``al1_tag_pipe``
      - large build
      - 245 ps
