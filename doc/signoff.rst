@@ -426,7 +426,8 @@ Stopped runs
    * - ``al1_data_banks``
      - ``Banks 2``
      - 324 ps
-     - Stopped in hold repair after the clock tree. Setup repair had left -192.6 ps on 875
+     - On the RTL before the in-place result left from registers. Stopped in hold repair after
+       the clock tree. Setup repair had left -192.6 ps on 875
        endpoints, the in-place result outputs ``e_amo_data_o``, which leave the E stage's ALU
        with 444 ps of the cycle given to the port. Hold repair was working through 2,067
        endpoints, the worst -194.3 ps at the store data register ``d_store_q``, whose inputs
@@ -479,14 +480,28 @@ build's sizes.
      - ``RspLines 4``
      - all known (14)
      - not possible at reduced sizes
-   * - ``al1_atomic``
-     - the small build's sizes, and the smallest sizes
-     - all known (9 each)
-     - not possible at reduced sizes
+   * - ``al1_cmb_ctrl``
+     - large build, and ``Waves 2 CmbEntries 4 WriteTags 32 LinkBytes 32``
+     - all known (11 each)
+     - not run
+   * - ``al1_cmb_accum``
+     - large build
+     - all known (2)
+     - not run
+   * - ``al1_amo_alu``, ``al1_cmb_data``
+     - none
+     - not applicable, because neither part has reset state or a control output, and the check
+       stops with no output to check
+     - not run
    * - ``al1_store_path``
      - none
      - not run
      - not run
+
+The epoch manager, the data banks and the L2 link have changed since the runs whose netlists are
+checked above, and the atomic unit was divided into its parts, so their rows do not speak for the
+present RTL. The RTL of the register block, the tag pipe, the MSHR file and the return path has not
+changed since.
 
 Mutants
 -------
