@@ -84,8 +84,12 @@ for text in merged.read_text().splitlines():
                               for n in range(int(span.split("-")[0]), int(span.split("-")[-1]) + 1)]
 errors += [f"waiver matches no point: {w}" for w, used in waivers.items() if not used]
 measured = {ident[1] for ident in points}
+# A module that only connects others (no always block and no assign) has no line or branch to
+# measure, so only files with logic must show up in the data.
 for source in sorted(pathlib.Path("rtl").rglob("*.sv")):
-    if re.search(r"^module ", source.read_text(), re.M) and str(source) not in measured:
+    text = source.read_text()
+    has_logic = re.search(r"^\s*(always\w*|assign)\b", text, re.M)
+    if re.search(r"^module ", text, re.M) and has_logic and str(source) not in measured:
         errors.append(f"no coverage points from {source}")
 
 # a source line is hit when any point that covers it is hit

@@ -131,16 +131,17 @@ The sign-off results (`doc/signoff.rst`) give each run with its parameters and w
 
 ## Known issues
 
-- Not signed off, because only the register block meets sign-off in layout. The tag pipe fails
-  fast-corner hold by 0.4 ps and the epoch manager's routed tree is over 10% longer than its figure.
-  The runs of the return path (in detailed routing, at 15.9 GB) and the data banks (after the clock
-  tree, with the in-place result outputs failing setup by 192.6 ps) were stopped. The L2 link and
-  MSHR file have no layout run. The store path is over 40,000 cells and untried at reduced sizes,
-  and the atomic unit is over 40,000 cells at every swept size.
-- `make synth` meets 2,222 ps by only 43.3 ps, which placement, buffering and wires will take up.
-- A planted fault in a copy of the store path that never marks an entry written through by an
-  in-place atomic as waiting for its result passed the five write-combining tests on the large
-  build. Whether it is visible at the ports has not been analysed, and no test is known to catch it.
+- Not released, because only the register block meets sign-off in layout. The L2 link (at
+  `RspLines 4`) met sign-off on its RTL before its fill offer and write-data head were
+  registered and before the fix of design review RR-15, and has not been laid out since. The tag
+  pipe fails fast-corner hold by 0.4 ps on one path after two runs, and no run with the 20 ps hold
+  margin has been made. The epoch manager, the data banks and the store path changed after their
+  last runs and have not been laid out since. The return path's one run was stopped in detailed
+  routing, and no floorplan change for units with macros has been tried. The MSHR file has no run
+  with the present SDC, and the four parts of the atomic unit have none.
+- `make gates` passed `smoke` only with the netlists of the register block, the tag pipe and an
+  earlier epoch manager. `make gates-reset` cannot check the lane ALU and the combining entry
+  data, which have no reset state or control output.
 - The tests accept any outcome that the interface specification and register reference leave open:
   the record of two front-side causes in one request or of two errors in one cycle, whether each
   beat of an error data response reports `LINK_DATA` again, whether a cut-off response also sets
@@ -148,18 +149,18 @@ The sign-off results (`doc/signoff.rst`) give each run with its parameters and w
   returning atomic `LINK_ACK`, and whether a returning atomic with an empty mask answered with the
   error flag owes its wave an error (the reference model assumes so). An atomic performed before
   its response was cut off stays in the L2's memory.
+- A response beat in the very cycle that its tag's request is on the request channel answers that
+  request. No test sends such a beat, and no test sends an early beat with a read tag.
+- `corner_err_pairs` cannot place `LINK_CREDIT` one edge before `LINK_DATA` or `LINK_ACK`, or one
+  edge after `LINK_ACK`, `LINK_TAG` or `LINK_BEAT` (and on the small build one edge before
+  `LINK_TAG` or `LINK_BEAT`), because that needs the block to return a credit in an exact edge.
+  The test prints these meetings as not placed.
 - `link_pool` proves the link against an L2 that keeps the protocol, so cut-off responses and beats
   beyond the credits are checked only by `tb_al1_rsp_buf` and the top-level link tests.
 - Event counter wrap is tested only by `tb_al1_regs`, because a wrap takes at least 2^27 cycles
   and the counters cannot be written. The `sweep_slots` figure is read from the block's `CNT_SWEEP`.
 - The reference model cannot order a remote operation against a pending workgroup atomic, so the
   tests keep remote units off the lines that workgroup atomics use.
-- `amoerr_mixed` fails on the large build at seed 1, because the reference model loses the owner of
-  a workgroup atomic's link tag when a write ahead of it took the atomic's unchanged words. The
-  block follows the interface specification there. The model has not been fixed.
-- The reference model's checks of returning-atomic errors have not been run against a faulty design.
-- `corner_err_pairs` leaves out `LINK_CREDIT`, because the L2 model cannot place a beat beyond the
-  credits at a chosen cycle.
 - `ReleaseWithinBound` restarts a wave's count on each store or release of the wave, so a release
   whose wave keeps writing is checked only once the writes stop.
 - `epoch_release` proves its 9-cycle bound only with the release lane always ready, a deferred flip
@@ -168,7 +169,5 @@ The sign-off results (`doc/signoff.rst`) give each run with its parameters and w
 - The line-epoch check at stage C and the testbench monitor see a line only when it is read, and
   a wrapped age reads as young, so only the bounded proof `epoch_window_line` tracks its true age.
 - Mutants M017 and M028 are waived by reasoning from the code, not by proof.
-- `.ci/run` took 2,345 s on a shared machine, over the half hour aimed at, and under heavier load
-  the eqy proof of M005 once hit its 900 s limit and failed `make mutants`.
 - The bit-level loop search of `make elab` needs more than 20 GB and was dropped, so combinational
   loops are found only by Yosys's `check` and Verilator's lint.
