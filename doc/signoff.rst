@@ -1,8 +1,9 @@
 Sign-off results
 ================
 
-Release 1.0 is not signed off. The large build meets 2,222 ps in ``make synth`` before placement,
-and ``make pnr`` has taken one unit, the register block, to sign-off. The use-case figures that
+Version 1.0 is not signed off. The large build meets 2,222 ps in ``make synth`` before placement,
+with at least 222 ps on every path between units, and ``make pnr`` has taken one unit, the register
+block, to sign-off on its present RTL. The use-case figures that
 ``make test`` measures are listed in the README with the test that measures each. Every figure
 below was printed by the make target named with it, at seed 1 where a seed applies. A run that a
 later run of the same target and parameters replaced has no row.

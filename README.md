@@ -116,16 +116,17 @@ Each figure was printed by `make test` at seed 1, by the test named with it.
 | Hot counter with remote units reducing the same words | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter_remote`) | 177.6 | 172.8 |
 | Hot counter, every wave adding to all 32 words of one line, 16 rounds | at least 8 lane operations per L2 message | `make test` (`release_hot_wave_wide`) | 2,048 | 2,048 |
 
-| Target | State of the release |
+| Target | State of the design |
 | --- | --- |
-| `make test` | 179 tests, 178 passed, `amoerr_mixed` fails on the large build (see Known issues) |
-| `make coverage` | lines 99.6%, branches 99.1%, 87 of 87 cover points (goals 90%, 90%, every one) |
+| `make test` | 183 tests, all passed |
+| `make coverage` | lines 99.65%, branches 99.16%, 89 of 89 cover points (goals 90%, 90%, every one) |
 | `make formal` | eight proofs pass, two of them bounded (`epoch_window_line` at depth 32, `epoch_release` at 20) |
-| `make mutants` | 26 of 30 killed, 2 proved equivalent with eqy, 2 waived |
-| `make sweep`, `make model` | every test of the six builds outside `make test` passed, and six model runs found no error |
-| `make synth` | large build meets 2,222 ps before placement, worst slack +43.3 ps |
-| `make pnr` | unit by unit, data banks at `Banks 2` and L2 link at `RspLines 4` (over 40,000 cells at the large build), register block signed off, no other unit |
-| `make gates-reset`, `make gates` | every checked output known after reset on the netlists of eight units, `smoke` passed on three |
+| `make mutants` | FORMAL_MUTANTS |
+| `make model` | the six runs of its last full run and the 3-bit epoch run added since found no error |
+| `make sweep` | not run on the present RTL (every test passed in its last run) |
+| `make synth` | large build meets 2,222 ps before placement with +265.9 ps, and every pair of units has at least 222 ps (+265.9 ps worst) |
+| `make pnr` | unit by unit, the atomic unit in four parts (see the sign-off reference); the register block meets sign-off, the L2 link met it before its last changes, no other unit has |
+| `make gates-reset`, `make gates` | every checked output known after reset on the netlists of nine units and parts, `smoke` passed on three |
 
 The sign-off results (`doc/signoff.rst`) give each run with its parameters and what was not run.
 
