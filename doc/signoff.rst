@@ -199,6 +199,67 @@ stage through the lane ALU into the entry data, has +728.4 ps.
 This run was made on the design before the fix of design review RR-15, which adds a compare of the
 request tag to the response buffer inside the L2 link.
 
+Each unit's own synthesis gives its ports 444 ps of the cycle on the far side, so a unit output
+must be ready 444 ps before the edge and an input may arrive 444 ps after it. The table gives the
+worst path that ends at an output of each unit (a path from an input straight to an output has
+444 ps at each end), measured by ``make pnr PNR_UNIT=<unit> PNR_STOP=synth`` unless marked
+otherwise. No unit has a failing endpoint.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 12 40
+
+   * - Unit
+     - Parameters
+     - Cells
+     - Worst path to an output
+   * - ``al1_tag_pipe``
+     - large build
+     - 16,702
+     - +468.0 ps, ``cur_epoch_i`` to ``c_dop_o``
+   * - ``al1_epoch_mgr``
+     - large build
+     - 3,915
+     - +1,039.2 ps (worst path of the unit)
+   * - ``al1_mshr``
+     - large build
+     - 31,755
+     - +627.6 ps, ``cur_epoch_i`` to ``c_push_valid_o``
+   * - ``al1_ret_path``
+     - large build
+     - 32,418
+     - +1,631.7 ps, from the register of ``a_entry_o``
+   * - ``al1_data_banks``
+     - ``Banks 2`` (``PNR_MAX_CELLS=0``)
+     - 34,182
+     - +1,090.5 ps, ``e_slot_data_o``, and +1,503.3 ps for the in-place result ``w_amo_data_o``
+   * - ``al1_store_path``
+     - large build (``PNR_STOP=cts PNR_MAX_CELLS=0``)
+     - 46,120
+     - +753.5 ps (worst path of the unit, to ``int_o``)
+   * - ``al1_link``
+     - ``RspLines 4``, before its fill offer was registered (``make pnr``)
+     - 35,283
+     - +896.3 ps, ``d_rsp_line_i`` to ``d_rsp_data_o``
+   * - ``al1_cmb_ctrl``
+     - ``Waves 2 CmbEntries 4 WriteTags 32 LinkBytes 32`` (``PNR_STOP=cts PNR_MAX_CELLS=0``)
+     - 18,479
+     - +510.6 ps, ``c_op_i`` to ``acc_entry_o``
+   * - ``al1_cmb_accum``
+     - large build (``PNR_STOP=cts PNR_MAX_CELLS=0``)
+     - 17,249
+     - +1,475.2 ps
+   * - ``al1_amo_alu``
+     - large build (``PNR_STOP=cts PNR_MAX_CELLS=0``)
+     - 24,300
+     - +589.5 ps, input to output
+   * - ``al1_cmb_data``
+     - ``CmbEntries 4`` (``PNR_STOP=cts PNR_MAX_CELLS=0``)
+     - 31,361
+     - +1,072.1 ps
+
+The register block meets sign-off in layout with its port budgets (see Layout).
+
 Two arrays of more than 4,096 bits are kept in flops. The combining entry data (16 lines) are
 read twice and written once in every cycle of the hot-counter case, so a RAM would need two copies
 of 16 macros (design review DR-13). The six response lines would use 6 of the 64 rows of 16
