@@ -11,32 +11,27 @@ The design is version 1.0 (`ID` reads 0x414C3110), which is not yet released, be
 flow has taken only the register block to sign-off (see Known issues).
 
 ```
-  coalescer                                                   APB
-      |                                                        |
-      v                                                        v
- +-------------------------------------------------+     +-----------+
- | main pipeline  A -> T -> C                      |     | registers |--> irq_o
- | tags, epochs, valid bits, pseudo-LRU            |     +-----------+
- +----+------------+---------------+------------+--+
-      |            |               |            |
-      v            v               v            v
- +----------+  +-------+  +----------------+  +----------+
- | data     |  | MSHRs |  | store path,    |  | epoch    |
- | banks    |  |       |  | write tracking |  | manager, |
- | D  E  W  |  |       |  |                |  | sweeper  |
- +----+-----+  +---+---+  +---+--------+---+  +----+-----+
-      |            |          |        |           |
-      |            |          |        v           v
-      |            |          |   release lane  acquire lane
-      v            v          v
- +----------+  +------------------------+
- | return   |  | L2 link                |===> request, write data ===> L2
- | path     |  | outbound queue, tags,  |<=== responses <=============
- +----+-----+  | credits, response      |
-      |        | buffer                 |
-      v        +-----------+------------+
- response port             |
-                           +--> fills to stage A
+  coalescer                                                        APB
+      |                                                             |
+      v                                                             v
+ +--------------------------------------------------------+  +-----------+
+ | main pipeline A -> T -> C: tags, epochs, pseudo-LRU    |  | registers |--> irq_o
+ +----+----------+----------+-------------+-----------+---+  +-----------+
+      |          |          |             |           |
+      v          v          v             v           v
+ +---------+ +-------+ +------------+ +----------+ +---------+
+ | data    | | MSHRs | | store path,| | atomic   | | epoch   |--> acquire lane
+ | banks   | |       | | write      | | unit,    | | manager,|
+ | D E W   | |       | | tracking   | | combining| | sweeper |
+ +----+----+ +---+---+ +--+------+--+ +----+-----+ +---------+
+      |          |        |      +--> release lane
+      v          v        v                |
+ +---------+ +-------------------------------------+
+ | return  | | L2 link: outbound queue, tags,      |===> requests, write data ===> L2
+ | path    | | credits, response buffer            |<=== responses <===============
+ +----+----+ +------------------+------------------+
+      v                         +--> fills to stage A
+ response port
 ```
 
 ## Features
@@ -132,14 +127,11 @@ The sign-off results (`doc/signoff.rst`) give each run with its parameters and w
 
 ## Known issues
 
-- Not released, because only the register block meets sign-off in layout. The L2 link (at
-  `RspLines 4`) met sign-off on its RTL before its fill offer and write-data head were
-  registered and before the fix of design review RR-15, and has not been laid out since. The tag
-  pipe fails fast-corner hold by 0.4 ps on one path after two runs, and no run with the 20 ps hold
-  margin has been made. The epoch manager, the data banks and the store path changed after their
-  last runs and have not been laid out since. The return path's one run was stopped in detailed
-  routing, and no floorplan change for units with macros has been tried. The MSHR file has no run
-  with the present SDC, and the four parts of the atomic unit have none.
+- Not released, because only the register block meets sign-off in layout. The L2 link met it
+  before its last RTL changes. The tag pipe fails fast-corner hold by 0.4 ps on one path after two
+  runs. The epoch manager, data banks and store path changed after their last runs, the return
+  path's run was stopped in detailed routing, and the MSHR file and the atomic unit's four parts
+  have no run with the present SDC.
 - `make gates` passed `smoke` only with the netlists of the register block, the tag pipe and an
   earlier epoch manager. `make gates-reset` cannot check the lane ALU and the combining entry
   data, which have no reset state or control output.
