@@ -596,6 +596,31 @@ Every row ran at seed 1.
 
 M030 left the table because its line is gone, and M033 was drawn in its place.
 
+``dv/planted_faults.tsv`` holds four more deliberate test bugs, chosen by hand rather than drawn, to
+show that the reference model's checks of returning-atomic errors catch a faulty design. ``make
+mutants`` runs them in the same way. Each is caught by a check of the reference model in its test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 52 40
+
+   * - Row
+     - Fault
+     - Caught by
+   * - P1
+     - the return path gives a response with the error flag to another wave
+     - ``cover_atomic_errors`` (response for a wave with no outstanding load)
+   * - P2
+     - a returning atomic answered with an error returns without the error flag
+     - ``cover_atomic_errors``
+   * - P3
+     - a release whose wave had a write acknowledged with an error completes without the error
+     - ``cover_atomic_errors`` (release check)
+   * - P4
+     - a returning atomic's old value is placed by another tag's table entry
+     - ``amoerr_overcredit`` (old-value check), where the other tests stop earlier on an
+       assertion of the return path
+
 Parameter sweep
 ---------------
 
