@@ -12,8 +12,11 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` runs ``make lint test coverage elab formal mutants`` one target at a time and prints
-the time of each. The times below come from one run on an 8-core machine that small layout runs
-shared, 2,345 s for the six targets together.
+the time of each. The times below come from one run on a clean clone with an empty home folder, on
+an 8-core machine that a synthesis run shared, 1,866 s for the six targets together. In that run
+``make coverage`` stopped on the atomic unit's top module, which only connects its parts and so has
+no line or branch to measure. The coverage script now asks for points only from files with logic,
+and ``make coverage`` then passed on the data of the same run.
 
 .. list-table::
    :header-rows: 1
@@ -23,24 +26,23 @@ shared, 2,345 s for the six targets together.
      - Time
      - Result in that run
    * - ``make lint``
-     - 16 s
-     - exit status not recorded here
-   * - ``make test``
-     - 1,222 s
-     - 179 tests, 178 passed, and ``amoerr_mixed`` on the large build failed (listed in
-       ``dv/known_failing.txt``)
-   * - ``make coverage``
      - 13 s
-     - goals met (see Coverage)
+     - passed
+   * - ``make test``
+     - 1,145 s
+     - 183 tests, all passed
+   * - ``make coverage``
+     - 9 s
+     - goals met after the script change above (see Coverage)
    * - ``make elab``
      - 15 s
-     - exit status not recorded here
+     - passed
    * - ``make formal``
-     - 527 s
-     - eight proofs (see Formal proofs)
+     - 116 s
+     - eight proofs passed (see Formal proofs)
    * - ``make mutants``
-     - 552 s
-     - see Mutants
+     - 568 s
+     - passed (see Mutants)
 
 The targets outside CI took the following times.
 
@@ -665,9 +667,8 @@ and run by every ``make test``.
 Coverage
 --------
 
-``make coverage`` ran in the ``.ci/run`` above, on the full ``make test`` at seed 1. It counts only
-the tests that passed, so the failing ``amoerr_mixed`` is left out. ``dv/coverage_waivers.txt`` is
-empty.
+``make coverage`` ran on the data of the full ``make test`` at seed 1 of the ``.ci/run`` above,
+in which every test passed. ``dv/coverage_waivers.txt`` is empty.
 
 .. list-table::
    :header-rows: 1
@@ -678,21 +679,19 @@ empty.
      - Total
      - Goal
    * - Lines of ``rtl/``
-     - 1,857
-     - 1,864 (99.6%)
+     - 1,970
+     - 1,977 (99.65%)
      - 90%
    * - Branches of ``rtl/``
-     - 672
-     - 678 (99.1%)
+     - 708
+     - 714 (99.16%)
      - 90%
    * - Cover points of the test plan
-     - 87
-     - 87
+     - 89
+     - 89
      - every one
 
-The cover point ``cov_dr4_wc_data_pending`` of design review DR-4 was hit 51 times in that run, 25
-times on each build (16 in ``cover_dr4_pending``, 8 in ``wc_inplace`` and 1 in ``wc_stage_race``)
-and once in ``atomic_ret_error`` on the small build.
+The cover point ``cov_dr4_wc_data_pending`` of design review DR-4 was hit 91 times in that run.
 
 Formal proofs
 -------------

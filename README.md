@@ -116,7 +116,7 @@ Each figure was printed by `make test` at seed 1, by the test named with it.
 | `make test` | 183 tests, all passed |
 | `make coverage` | lines 99.65%, branches 99.16%, 89 of 89 cover points (goals 90%, 90%, every one) |
 | `make formal` | eight proofs pass, two of them bounded (`epoch_window_line` at depth 32, `epoch_release` at 20) |
-| `make mutants` | FORMAL_MUTANTS |
+| `make mutants` | 26 of the 30 drawn faults killed, 2 proved equivalent with eqy, 2 waived, and the 4 planted faults killed |
 | `make model` | the six runs of its last full run and the 3-bit epoch run added since found no error |
 | `make sweep` | not run on the present RTL (every test passed in its last run) |
 | `make synth` | large build meets 2,222 ps before placement with +265.9 ps, and every pair of units has at least 222 ps (+265.9 ps worst) |
