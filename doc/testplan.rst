@@ -877,42 +877,5 @@ passes the test. Errors are the failing vectors of the three instances together.
 Status
 ------
 
-The instrumentation cost was measured on two unit testbenches, each built and run once with and
-once without the coverage options on a shared, heavily loaded machine.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Testbench
-     - Build, user CPU
-     - Run, user CPU
-   * - ``tb_al1_atomic``
-     - 95.4 s without, 118.1 s with (+24%)
-     - 9.7 s without, 10.9 s with (+12%)
-   * - ``tb_al1_rsp_buf``
-     - 121.8 s without, 152.6 s with (+25%)
-     - 3.7 s without, 4.1 s with (+10%)
-
-With the four unit testbenches alone, ``scripts/coverage.py`` took 1.3 s. It took 6 s on the data
-of a full ``make test`` at seed 1 that was made before the cover points of ``ERR_LINK_BEAT`` and of
-RR-1 to RR-5 and the tests ``cover_link_beat``, ``cover_atomic_errors`` and
-``cover_atomic_paths`` existed. Twelve tests of that run failed and were not counted: the nine of
-``dv/known_failing.txt`` and the three of the ``wide_e4`` build, whose compiler ran out of memory.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Measure
-     - Hit
-     - Total
-   * - Lines of ``rtl/``
-     - 1,772
-     - 1,782 (99.4%)
-   * - Branches of ``rtl/``
-     - 640
-     - 648 (98.8%)
-   * - Cover points then in the plan
-     - 79
-     - 79
-
-The eight cover points added after that run have not been through a full ``make test``.
+The coverage of the present design, measured by ``make coverage`` on a full ``make test``, is given
+in the sign-off reference.
