@@ -87,21 +87,21 @@ flops count every sequential cell.
      - 4,103
      - 4,582.9 um2
      - 8
-     - +265.9 ps
+     - +310.3 ps
    * - ``u_epoch_mgr``
      - ``al1_epoch_mgr``
      - 4,349
      - 473
      - 567.4 um2
      - 0
-     - +592.0 ps
+     - +636.4 ps
    * - ``u_mshr``
      - ``al1_mshr``
      - 32,208
      - 4,034
      - 4,249.5 um2
      - 0
-     - +446.7 ps
+     - +491.1 ps
    * - ``u_data_banks``
      - ``al1_data_banks``
      - 48,072
@@ -118,18 +118,18 @@ flops count every sequential cell.
      - +268.3 ps
    * - ``u_store_path``
      - ``al1_store_path``
-     - 45,786
+     - 46,292
      - 6,221
-     - 10,127.8 um2
+     - 10,177.4 um2
      - 18
-     - +308.5 ps
+     - +242.2 ps
    * - ``u_link``
      - ``al1_link``
-     - 45,810
+     - 40,904
      - 9,092
-     - 6,667.9 um2
+     - 6,381.9 um2
      - 0
-     - +332.8 ps
+     - +305.1 ps
    * - ``u_atomic``
      - ``al1_atomic``
      - 220,866
@@ -143,24 +143,24 @@ flops count every sequential cell.
      - 404
      - 335.5 um2
      - 0
-     - +770.5 ps
+     - +814.9 ps
    * - top level
      - ``al1_top``
      - 881
      - 0
      - 77.6 um2
      - 0
-     - +302.7 ps (outputs)
+     - +347.1 ps (outputs)
    * - whole design
      -
-     - 449,005
+     - 444,605
      - 64,372
-     - 92,179.0 um2
+     - 91,942.6 um2
      - 51
-     - +265.9 ps
+     - +242.2 ps
 
 No endpoint fails. Of the 83 pairs of units that have a path, the worst are the following. Every
-other pair has more than 440 ps.
+other pair has more than 420 ps.
 
 .. list-table::
    :header-rows: 1
@@ -169,37 +169,38 @@ other pair has more than 440 ps.
    * - Pair
      - Worst path
      - Slack
-   * - store path to tag pipe
-     - a release queue entry of the write tracking, through the store path's internal request
-       (``wc_int``) and the arbiter of stage A, to the tag arrays' read enable
-     - +265.9 ps
+   * - epoch manager to store path
+     - the current epoch, through the in-place decision at C and the atomic unit's join of the
+       write tracking, to the per-wave write counters
+     - +242.2 ps
    * - epoch manager to return path
      - the current epoch, through the line age and hit at C and the MSHR file's merge decision, to
        the slot references of the return path
      - +268.3 ps
-   * - store path to ``al1_top``
-     - the same release queue entry to ``req_ready_o``
-     - +302.7 ps
-   * - store path to store path
-     - the same entry, through the arbiter of stage A and back into the release queues
-     - +308.5 ps
-   * - epoch manager to store path
-     - the current epoch, through the in-place decision at C and the atomic unit's join of the
-       write tracking, to the per-wave write counters
-     - +309.7 ps
-   * - epoch manager to atomic unit
-     - the current epoch, through the in-place decision at C, to the combining entries' phases
-     - +323.5 ps
    * - epoch manager to L2 link
      - the current epoch, through the in-place decision at C and the atomic unit's push, to the
        outbound queue
-     - +332.8 ps
+     - +305.1 ps
+   * - store path to tag pipe
+     - a release queue entry of the write tracking, through the store path's urgent internal
+       request (``wc_int_urgent``) and the arbiter of stage A, to the tag arrays' read enable
+     - +310.3 ps
+   * - epoch manager to atomic unit
+     - the current epoch, through the in-place decision at C, to the combining entries' phases
+     - +323.5 ps
+   * - store path to store path
+     - the same entry, through the arbiter of stage A and back into the release queues
+     - +325.4 ps
+   * - store path to ``al1_top``
+     - the same entry to ``req_ready_o``
+     - +347.1 ps
 
 The combining accumulate path of design review DR-13, from the bypass register of the accumulate
 stage through the lane ALU into the entry data, has +728.4 ps.
 
-This run was made on the design before the fix of design review RR-15, which adds a compare of the
-request tag to the response buffer inside the L2 link.
+The run took 37 minutes. A run of the same design before the fix of design review RR-15, which
+adds a compare of the request tag to the response buffer of the L2 link, gave +265.9 ps with the
+same 83 pairs, so the figures move by a few tens of picoseconds from run to run of the synthesis.
 
 Each unit's own synthesis gives its ports 444 ps of the cycle on the far side, so a unit output
 must be ready 444 ps before the edge and an input may arrive 444 ps after it. The table gives the
