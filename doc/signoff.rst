@@ -198,9 +198,8 @@ other pair has more than 420 ps.
 The combining accumulate path of design review DR-13, from the bypass register of the accumulate
 stage through the lane ALU into the entry data, has +728.4 ps.
 
-The run took 37 minutes. A run of the same design before the fix of design review RR-15, which
-adds a compare of the request tag to the response buffer of the L2 link, gave +265.9 ps with the
-same 83 pairs, so the figures move by a few tens of picoseconds from run to run of the synthesis.
+The run took 37 minutes. A run of the design before the fix of design review RR-15, which changes
+only the L2 link, gave +265.9 ps, with +309.7 ps between the epoch manager and the store path.
 
 Each unit's own synthesis gives its ports 444 ps of the cycle on the far side, so a unit output
 must be ready 444 ps before the edge and an input may arrive 444 ps after it. The table gives the

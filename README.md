@@ -119,7 +119,7 @@ Each figure was printed by `make test` at seed 1, by the test named with it.
 | `make mutants` | 26 of the 30 drawn faults killed, 2 proved equivalent with eqy, 2 waived, and the 4 planted faults killed |
 | `make model` | the six runs of its last full run and the 3-bit epoch run added since found no error |
 | `make sweep` | not run on the present RTL (every test passed in its last run) |
-| `make synth` | large build meets 2,222 ps before placement with +265.9 ps, and every pair of units has at least 222 ps (+265.9 ps worst) |
+| `make synth` | large build meets 2,222 ps before placement with +242.2 ps, and every pair of units has at least 222 ps |
 | `make pnr` | unit by unit, the atomic unit in four parts (see the sign-off reference); the register block meets sign-off, the L2 link met it before its last changes, no other unit has |
 | `make gates-reset`, `make gates` | every checked output known after reset on the netlists of nine units and parts, `smoke` passed on three |
 
