@@ -162,5 +162,7 @@ The sign-off results (`doc/signoff.rst`) give each run with its parameters and w
 - The line-epoch check at stage C and the testbench monitor see a line only when it is read, and
   a wrapped age reads as young, so only the bounded proof `epoch_window_line` tracks its true age.
 - Mutants M017 and M028 are waived by reasoning from the code, not by proof.
+- `.ci/run` took 1,866 s on a machine that a synthesis run shared, over the half hour aimed at.
+- `make sweep` has not been run on the present RTL.
 - The bit-level loop search of `make elab` needs more than 20 GB and was dropped, so combinational
   loops are found only by Yosys's `check` and Verilator's lint.
