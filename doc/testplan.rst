@@ -478,6 +478,20 @@ events met and fails when there were none.
        the cycles in which a load at T met either event and checks that the clamped wave ends
        one advance below the retire threshold.
 
+       Sixteen rounds, over different waves, take a scope-3 acquire of a wave and a load of the
+       same wave on the next edge. The line was fetched by that wave and hit once, and a remote
+       write then changed it in the L2. In every other round an acquire of another wave advances
+       the epoch between the fetch and the hit. The acquire must complete with the error flag,
+       and because it changes nothing the load must hit: no read of the line is sent,
+       ``CNT_HIT`` and ``CNT_ACQUIRE`` rise by one, and ``CNT_MISS``, ``CNT_ADVANCE`` and
+       ``ERR_STATUS`` stay. The reference model accepts the remote write's value as well, so the
+       hit is checked at the link and the counters. A legal acquire and a load of the wave then
+       follow, and the reference model makes that load return the remote write. Sixteen more
+       rounds take a legal acquire of one wave, of each scope in turn, and on the next edge a load
+       of another wave to a line that this other wave holds in the same way. ``CNT_ADVANCE`` must
+       rise by one and the load must hit, and a load of the acquiring wave must then return the
+       remote write. Every pair must be taken on consecutive edges.
+
 On seeds 1 to 3 of both builds, ``corner_err_pairs`` made 374 runs on the large build and 380 on
 the small one, 12 of them with two causes in one request, and every run came at the cycles that
 the lone runs predicted. Every source was reported two cycles after its port event, so two

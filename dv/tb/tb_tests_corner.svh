@@ -1300,10 +1300,189 @@ task automatic corner_advance(int unsigned v);
   void'(send_acquire(v));
 endtask
 
+// front-side accepts, acquire completions and reads of each line while a round watches them
+typedef struct {
+  longint cycle;
+  op_e op;
+  int unsigned wave;
+} corner_accept_t;
+
+bit corner_front_trace = 1'b0;
+longint corner_front_cycle = 0;
+corner_accept_t corner_accepts[$];
+cpl_t corner_acq_cpls[$];
+int unsigned corner_line_reads[line_addr_t];
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    corner_front_cycle++;
+    if (corner_front_trace) begin
+      if (req_valid && req_ready) begin
+        corner_accepts.push_back('{cycle: corner_front_cycle, op: req.op, wave: int'(req.wave)});
+      end
+      if (acq_cpl_valid && acq_cpl_ready) corner_acq_cpls.push_back(acq_cpl);
+      if (link_req_valid && link_req.kind == LINK_READ) corner_line_reads[link_req.line]++;
+    end
+  end
+end
+
+typedef struct {
+  logic [ApbDataW-1:0] hit;
+  logic [ApbDataW-1:0] miss;
+  logic [ApbDataW-1:0] advance;
+  logic [ApbDataW-1:0] acquire;
+  logic [ApbDataW-1:0] status;
+} corner_counts_t;
+
+int unsigned corner_pair_rounds = 0;
+int unsigned corner_pair_back_to_back = 0;
+
+task automatic corner_read_counts(output corner_counts_t counts);
+  wait_cycles(2);
+  apb_read(ApbCntHit, counts.hit);
+  apb_read(ApbCntMiss, counts.miss);
+  apb_read(ApbCntAdvance, counts.advance);
+  apb_read(ApbCntAcquire, counts.acquire);
+  apb_read(ApbErrStatus, counts.status);
+endtask
+
+task automatic corner_trace_start();
+  corner_accepts.delete();
+  corner_acq_cpls.delete();
+  corner_line_reads.delete();
+  corner_front_trace = 1'b1;
+endtask
+
+function automatic int unsigned corner_reads_of(line_addr_t line);
+  return corner_line_reads.exists(line) ? corner_line_reads[line] : 0;
+endfunction
+
+// The load of one round must hit, as the load ahead of the remote write did, so the counters
+// are compared around the pair.
+function automatic void corner_check_pair(string what, int unsigned acquire_wave, bit acquire_error,
+                                          int unsigned load_wave, line_addr_t line,
+                                          corner_counts_t prior, corner_counts_t later,
+                                          int unsigned advances);
+  corner_pair_rounds++;
+  if (corner_accepts.size() != 2 || corner_accepts[0].op != OP_ACQUIRE ||
+      corner_accepts[0].wave != acquire_wave || corner_accepts[1].op != OP_LOAD ||
+      corner_accepts[1].wave != load_wave) begin
+    u_ref.fail($sformatf("%s: %0d front-side accepts, not the acquire of wave %0d and the load",
+                         what, corner_accepts.size(), acquire_wave));
+    return;
+  end
+  if (corner_accepts[1].cycle != corner_accepts[0].cycle + 1) begin
+    u_ref.fail($sformatf("%s: load of wave %0d taken %0d edges after the acquire, not 1", what,
+                         load_wave, corner_accepts[1].cycle - corner_accepts[0].cycle));
+  end else begin
+    corner_pair_back_to_back++;
+  end
+  if (corner_acq_cpls.size() != 1 || corner_acq_cpls[0].wave != acquire_wave ||
+      corner_acq_cpls[0].error != acquire_error) begin
+    u_ref.fail($sformatf("%s: %0d acquire completions, expected one for wave %0d with error %0d",
+                         what, corner_acq_cpls.size(), acquire_wave, acquire_error));
+  end
+  if (corner_reads_of(line) != 0) begin
+    u_ref.fail($sformatf("%s: load of wave %0d read line %h from L2 instead of hitting", what,
+                         load_wave, line));
+  end
+  if (later.hit - prior.hit != 1 || later.miss != prior.miss) begin
+    u_ref.fail($sformatf("%s: CNT_HIT rose by %0d and CNT_MISS by %0d, expected 1 and 0", what,
+                         later.hit - prior.hit, later.miss - prior.miss));
+  end
+  if (later.advance - prior.advance != advances) begin
+    u_ref.fail($sformatf("%s: CNT_ADVANCE rose by %0d, expected %0d", what,
+                         later.advance - prior.advance, advances));
+  end
+  if (later.acquire - prior.acquire != 1) begin
+    u_ref.fail($sformatf("%s: CNT_ACQUIRE rose by %0d, expected 1", what,
+                         later.acquire - prior.acquire));
+  end
+  if (later.status != prior.status) begin
+    u_ref.fail($sformatf("%s: ERR_STATUS went from %h to %h", what, prior.status, later.status));
+  end
+endfunction
+
+// a fetch of the line by the wave, and a load of it that must hit
+task automatic corner_resident(int unsigned wave, line_addr_t line, int unsigned other,
+                               bit advance_after, string what);
+  corner_counts_t prior;
+  corner_counts_t later;
+  void'(send_load(wave, line));
+  wait_quiet();
+  if (advance_after) epoch_acquire(other);
+  corner_read_counts(prior);
+  void'(send_load(wave, line));
+  wait_quiet();
+  corner_read_counts(later);
+  if (later.hit - prior.hit != 1) begin
+    u_ref.fail($sformatf("%s: line %h not a hit for wave %0d before the remote write", what, line,
+                         wave));
+  end
+endtask
+
+// Wave w holds line l fresh, and a remote write then changes l in L2. An acquire of w with scope
+// 3 is taken with a load of w to l in the next cycle. The acquire must complete with the error
+// flag and change nothing, so the load hits without a read and no epoch advance is counted. In
+// the clean variant an acquire of wave u has advanced the epoch since the fetch, so an acquire
+// epoch copied without an advance would make the load miss as well. A legal acquire of w and a
+// load of w follow, and the reference model makes that load return the remote write.
+task automatic corner_illegal_round(int unsigned w, int unsigned u, bit clean);
+  string what = $sformatf("illegal acquire of wave %0d (%s)", w, clean ? "clean" : "dirty");
+  line_addr_t l = fresh_line();
+  req_t bad = make_req(OP_ACQUIRE, w, '0, '0, SCOPE_DEV);
+  corner_counts_t prior;
+  corner_counts_t later;
+  bad.scope = scope_e'(2'd3);
+
+  corner_resident(w, l, u, clean, what);
+  remote(l, '1, random_line());
+
+  corner_read_counts(prior);
+  corner_trace_start();
+  void'(issue(bad));
+  void'(send_load(w, l));
+  wait_quiet();
+  corner_front_trace = 1'b0;
+  corner_read_counts(later);
+  corner_check_pair(what, w, 1'b1, w, l, prior, later, 0);
+
+  void'(send_acquire(w));
+  void'(send_load(w, l));
+  wait_quiet();
+endtask
+
+// Wave v holds line l fresh, and a remote write then changes l in L2. A legal acquire of wave w
+// advances the epoch and is taken with a load of v to l in the next cycle. The acquire epoch of v
+// must not move, so the load hits without a read. A load of w to l follows, which the reference
+// model makes return the remote write.
+task automatic corner_other_wave_round(int unsigned w, int unsigned v, scope_e scope);
+  string what = $sformatf("acquire of wave %0d, load of wave %0d", w, v);
+  line_addr_t l = fresh_line();
+  corner_counts_t prior;
+  corner_counts_t later;
+
+  corner_resident(v, l, w, 1'b0, what);
+  remote(l, '1, random_line());
+
+  corner_read_counts(prior);
+  corner_trace_start();
+  void'(send_acquire(w, scope));
+  void'(send_load(v, l));
+  wait_quiet();
+  corner_front_trace = 1'b0;
+  corner_read_counts(later);
+  corner_check_pair(what, w, 1'b0, v, l, prior, later, 1);
+
+  void'(send_load(w, l));
+  wait_quiet();
+endtask
+
 // An acquire of wave w followed in the next cycle by a load of w of a line that changed in L2
-// after its fetch, and an advance that clamps the acquire epoch of w with a load of w right
-// behind it. The reference model checks every value, and the tag pipe's WaveAgeBelowRetire
-// fails on a clamp that the load does not see.
+// after its fetch, the same pair with an illegal acquire of w and with an acquire of another
+// wave, and an advance that clamps the acquire epoch of w with a load of w right behind it. The
+// reference model checks every value, and the tag pipe's WaveAgeBelowRetire fails on a clamp
+// that the load does not see.
 task automatic corner_test_epoch_forward();
   int retire = 1 << (EpochW - 2);
   int unsigned rounds = Large ? 3 : 4;
@@ -1319,6 +1498,21 @@ task automatic corner_test_epoch_forward();
     void'(send_load(w, l));
     void'(send_load((w + 1) % Waves, l));
     wait_quiet();
+  end
+
+  // illegal acquires and acquires of another wave, each with a load right behind it
+  for (int unsigned round = 0; round < 16; round++) begin
+    int unsigned w = (round * 5 + 2) % Waves;
+    corner_illegal_round(w, (w + 1) % Waves, round % 2 != 0);
+  end
+  for (int unsigned round = 0; round < 16; round++) begin
+    int unsigned w = (round * 3) % Waves;
+    int unsigned v = (w + 1 + round % (Waves - 1)) % Waves;
+    corner_other_wave_round(w, v, scope_e'(round % 3));
+  end
+  if (corner_pair_back_to_back != corner_pair_rounds) begin
+    u_ref.fail($sformatf("%0d of %0d acquire and load pairs were taken back to back",
+                         corner_pair_back_to_back, corner_pair_rounds));
   end
 
   for (int unsigned round = 0; round < rounds; round++) begin
@@ -1351,6 +1545,8 @@ task automatic corner_test_epoch_forward();
 
   $display("%0d loads at T saw an acquire of their wave at C, %0d saw a clamp of their epoch",
            corner_acquire_forwards, corner_clamp_forwards);
+  $display("%0d of %0d acquire and load pairs of the illegal and other-wave rounds back to back",
+           corner_pair_back_to_back, corner_pair_rounds);
   if (corner_acquire_forwards == 0) u_ref.fail("no load at T met an acquire of its wave at C");
   if (corner_clamp_forwards == 0) u_ref.fail("no load at T met a clamp of its acquire epoch");
 endtask
