@@ -515,6 +515,13 @@ times for requests and 37 times for write data on the small build, and 41 and 35
 large build. An acknowledgement took the L2's last response credit in a cycle with a credit
 returned 157 times on the small build and 193 times on the large build.
 
+In ``corner_epoch_forward`` on seeds 1 to 3 of both builds, all 32 pairs of the illegal and
+other-wave rounds were taken on consecutive edges and every load of them hit. The rounds took the
+test from 10,304 to 14,840 cycles on the large build and from 1,438 to 6,230 on the small one, and
+from 13 to 15 s to 15 to 18 s and from 0.7 to 1.0 s to 2.5 to 2.8 s of run time on a shared
+machine. The three seeds gave the same cycle counts, because the test uses a fixed L2 latency and
+no backpressure.
+
 Write-combining tests
 ---------------------
 
