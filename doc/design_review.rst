@@ -293,7 +293,8 @@ otherwise.
        compares the carried epoch with a read at C in every test (``CarriedWaveEpoch``), and the
        proof ``epoch_window`` proves the same equality.
      - pipeline-epochs-wide, and the fault run mutant-no-acquire-forward at 3-bit epochs, which
-       finds a stale hit. ``corner_epoch_forward`` places both forwards on both builds.
+       finds a stale hit. ``corner_epoch_forward`` places both forwards on both builds, and also an
+       illegal acquire of the wave and an acquire of another wave right ahead of a load.
    * - RR-14
      - The in-place result is written into the write-combining entry at W. The plan named only
        stores in the bank schedule, the same-line hold and the reservations at A, so a store to
