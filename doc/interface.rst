@@ -286,6 +286,11 @@ order in which the L2 performs the L1's link messages. The cases below give the 
    * - acquire, then load of the same wave
      - The load is checked against the new acquire epoch. A line fetched before the acquire misses
        when the acquire advanced the epoch.
+   * - acquire of one wave, then load of another wave
+     - The load is checked against its own wave's acquire epoch, which the acquire leaves as it was.
+   * - illegal acquire, then load of the same wave
+     - The acquire completes with the error flag and leaves the wave's acquire epoch as it was, so
+       a fresh line the wave hit before still hits.
    * - load miss in flight, then store
      - The store is applied to the L2 after the read. The first load returns the older value and the
        fetched line is not installed, so later loads see the store.
