@@ -287,7 +287,9 @@ order in which the L2 performs the L1's link messages. The cases below give the 
      - The load is checked against the new acquire epoch. A line fetched before the acquire misses
        when the acquire advanced the epoch.
    * - acquire of one wave, then load of another wave
-     - The load is checked against its own wave's acquire epoch, which the acquire leaves as it was.
+     - The load is checked against its own wave's acquire epoch. An acquire that advances the epoch
+       can move that epoch forward only by the clamp, which adds misses of lines at the retire
+       age and never a hit.
    * - illegal acquire, then load of the same wave
      - The acquire completes with the error flag and leaves the wave's acquire epoch as it was, so
        a fresh line the wave hit before still hits.
