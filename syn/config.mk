@@ -45,14 +45,27 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 AL1_MACROS = fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach macro,$(AL1_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(AL1_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # floorplan and placement
-export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
+
+# The register-file macros have every signal pin on one 33.6 um edge, and a unit that reads a
+# line across sixteen of them brings over 2,000 data pins to those edges. With a 2 um halo the
+# return path's detailed routing kept thousands of violations, so the two units built on sixteen
+# or more register files get a wide horizontal halo, a lower utilization and a lower placement
+# density.
+AL1_WIDE_MACRO_UNITS := al1_ret_path al1_store_path
+ifneq ($(filter $(AL1_UNIT),$(AL1_WIDE_MACRO_UNITS)),)
+export MACRO_PLACE_HALO = 10 4
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.50
+else
+export MACRO_PLACE_HALO = 2 2
+export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
+endif
 
 # Hold repair before routing aims 20 ps past zero, because detailed routing moved a register to
 # register-file hold path of the tag pipe from met to -0.4 ps at the fast corner.
