@@ -67,6 +67,13 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 endif
 
+# The tag pipe's clock tree placed a dummy load in a pocket closed by three register-file macros
+# and their halos, more than 100 rows from a free site, and detailed placement failed. Its tree
+# is built without dummy loads.
+ifeq ($(AL1_UNIT),al1_tag_pipe)
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -dont_use_dummy_load
+endif
+
 # Hold repair before routing aims 20 ps past zero, because detailed routing moved a register to
 # register-file hold path of the tag pipe from met to -0.4 ps at the fast corner.
 export HOLD_SLACK_MARGIN = 20
