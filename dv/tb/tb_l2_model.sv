@@ -57,6 +57,7 @@ module tb_l2_model
     logic        data_done;
     line_data_t  data;
     byte_mask_t  mask;
+    logic        answered;
   } pending_t;
 
   // one response waiting for the response channel
@@ -106,6 +107,8 @@ module tb_l2_model
   bit                         hold_partner = 1'b0;
   bit                         partner_next = 1'b0;
   int unsigned                beyond_after = 0;
+  logic        [         7:0] answer_kinds = '0;
+  int unsigned                answer_permille = 0;
 
   // statistics, readable by the testbench
   int unsigned                reads_performed = 0;
@@ -124,6 +127,8 @@ module tb_l2_model
   link_tag_t                  last_beyond_tag;
   logic                       beyond_driven = 1'b0;
   logic                       unknown_driven = 1'b0;
+  int unsigned                strays_sent = 0;
+  int unsigned                strays_missed = 0;
 
   // golden memory and link state
   line_data_t                 memory                      [line_addr_t];
@@ -138,6 +143,13 @@ module tb_l2_model
   response_t                  current;
   bit                         current_active;
   int unsigned                current_beat;
+  bit                         current_hold;
+  bit                         answered_valid;
+  link_tag_t                  answered_tag;
+  bit                         stray_armed;
+  cycle_t                     stray_at;
+  link_tag_t                  stray_tag;
+  int unsigned                stray_index;
   cycle_t                     req_credit_due              [          $];
   cycle_t                     wd_credit_due               [          $];
   int unsigned                l1_req_credits;
@@ -224,6 +236,30 @@ module tb_l2_model
   task automatic set_unknown_tag_lowest(bit lowest);
     unknown_tag_lowest = lowest;
   endtask
+
+  // Requests of the kinds whose bit is set are answered, with this chance, in the cycle in which
+  // they are on the request channel: a system message by its acknowledgement, a read or a
+  // returning atomic by beat 0 of its data response. The model answers only a request that it can
+  // perform at once, and only while the response channel has nothing else to send. The later beats
+  // of a returning atomic wait until its operands have arrived and it has been performed.
+  task automatic set_answer_on_request(logic [7:0] kinds, int permille);
+    answer_kinds    = kinds;
+    answer_permille = permille;
+  endtask
+
+  // One data beat with this tag and beat index, driven at the falling edge delay edges from now.
+  // It is not sent, and counts as missed, when the response channel is busy then or the request
+  // on the request channel holds the tag.
+  task automatic send_stray_at(int unsigned delay, link_tag_t tag, int unsigned beat);
+    stray_armed = 1'b1;
+    stray_at    = cycle + cycle_t'(delay);
+    stray_tag   = tag;
+    stray_index = beat;
+  endtask
+
+  function automatic bit stray_pending();
+    return stray_armed;
+  endfunction
 
   task automatic set_tag_limits(int reads, int writes);
     read_tags  = reads;
@@ -447,6 +483,9 @@ module tb_l2_model
     wd_credit_due.delete();
     current_active = 1'b0;
     current_beat   = 0;
+    current_hold   = 1'b0;
+    answered_valid = 1'b0;
+    stray_armed    = 1'b0;
     l1_req_credits = ReqCredits;
     l1_wd_credits  = WdCredits;
     rsp_credits    = RspCredits;
@@ -495,8 +534,25 @@ module tb_l2_model
       tag_busy[tag] = 1;
     end
 
+    // A read answered in its request cycle was performed then, and a system message was also
+    // acknowledged. Such a read does not show on rd_valid_o.
     latency = pick(latency_lo, latency_hi);
     entry = '0;
+    if (answered_valid) begin
+      answered_valid = 1'b0;
+      if (tag != answered_tag) begin
+        violation($sformatf("request with tag 0x%0h taken instead of the answered 0x%0h", tag,
+                            answered_tag));
+      end else if (kind == LINK_READ) begin
+        reads_performed++;
+        return;
+      end else if (kind == LINK_SYS_ACQ || kind == LINK_SYS_REL) begin
+        tag_busy.delete(tag);
+        return;
+      end
+      entry.answered = 1'b1;
+      latency = 1;
+    end
     entry.kind = kind;
     entry.tag = tag;
     entry.line = link_req_i.line;
@@ -643,7 +699,7 @@ module tb_l2_model
         queue_response(entry.tag, 1'b0, error, '0, send_at);
       end
       LINK_ATOMIC: begin
-        error = error_kinds[entry.kind] && chance(read_error_permille);
+        error = !entry.answered && error_kinds[entry.kind] && chance(read_error_permille);
         if (error) begin
           // not performed: reported with its operands, like a failed write
           read_errors_injected++;
@@ -683,7 +739,16 @@ module tb_l2_model
           used_write = 1'b1;
           reads_performed++;
           writes_performed++;
-          queue_response(entry.tag, 1'b1, 1'b0, old, send_at);
+          if (!entry.answered) begin
+            queue_response(entry.tag, 1'b1, 1'b0, old, send_at);
+          end else if (!current_active || !current_hold || current.tag != entry.tag) begin
+            violation($sformatf("answered atomic tag 0x%0h lost its response", entry.tag));
+          end else begin
+            if (old != current.data) begin
+              violation($sformatf("line %h changed between beat 0 and its atomic", entry.line));
+            end
+            current_hold = 1'b0;
+          end
         end
       end
       default: begin
@@ -1020,6 +1085,7 @@ module tb_l2_model
     stage_unknown = 1'b0;
     stage_beyond  = 1'b0;
     if (rsp_paused) return;
+    if (current_active && current_hold) return;
     if (beat_fault_step()) return;
 
     if (!current_active) begin
@@ -1174,6 +1240,82 @@ module tb_l2_model
     was_in_reset <= !rst_ni;
   end
 
+  function automatic bit channel_free();
+    return !stage_valid && !current_active && !rsp_paused && rsp_credits > 0;
+  endfunction
+
+  function automatic bit line_idle(line_addr_t line);
+    return !line_next_seq.exists(line) || line_next_seq[line] == line_done_seq[line];
+  endfunction
+
+  function automatic bit writes_idle();
+    foreach (pending[id]) begin
+      if (is_write_kind(pending[id].kind)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // stray beats and answers in the request cycle, staged at the falling edge
+  function automatic void stage_at_fall();
+    logic [2:0] kind;
+    line_data_t data;
+
+    if (stray_armed && cycle >= stray_at) begin
+      stray_armed = 1'b0;
+      if (cycle != stray_at || !channel_free() ||
+          (link_req_valid_i && link_req_i.tag == stray_tag)) begin
+        strays_missed++;
+        return;
+      end
+      stage_valid  = 1'b1;
+      stage_beyond = 1'b0;
+      stage_rsp    = '{
+          tag: stray_tag,
+          kind: LINK_RSP_DATA,
+          error: 1'b0,
+          beat: LinkBeatW'(stray_index)
+      };
+      for (int unsigned k = 0; k < LinkBits / 32; k++) stage_data[32*k+:32] = $urandom();
+      rsp_credits--;
+      beats_sent++;
+      strays_sent++;
+      return;
+    end
+
+    if (!link_req_valid_i || !answer_kinds[link_req_i.kind] || !channel_free()) return;
+    if (tag_busy.exists(link_req_i.tag)) return;
+    kind = link_req_i.kind;
+    case (kind)
+      LINK_READ, LINK_ATOMIC: if (!line_idle(link_req_i.line)) return;
+      LINK_SYS_REL: if (!writes_idle()) return;
+      LINK_SYS_ACQ: ;
+      default: return;
+    endcase
+    if (!chance(answer_permille)) return;
+
+    answered_valid = 1'b1;
+    answered_tag   = link_req_i.tag;
+    stage_valid    = 1'b1;
+    stage_beyond   = 1'b0;
+    rsp_credits--;
+    beats_sent++;
+    if (kind == LINK_SYS_ACQ || kind == LINK_SYS_REL) begin
+      stage_rsp  = '{tag: link_req_i.tag, kind: LINK_RSP_ACK, error: 1'b0, beat: '0};
+      stage_data = '0;
+      return;
+    end
+    data            = peek(link_req_i.line);
+    stage_rsp       = '{tag: link_req_i.tag, kind: LINK_RSP_DATA, error: 1'b0, beat: '0};
+    stage_data      = data[LinkBits-1:0];
+    current         = '0;
+    current.tag     = link_req_i.tag;
+    current.is_data = 1'b1;
+    current.data    = data;
+    current_active  = 1'b1;
+    current_beat    = 1;
+    current_hold    = kind == LINK_ATOMIC;
+  endfunction
+
   // The beat is driven at the falling edge so that a request the L1 put on the link at this
   // rising edge is visible: an injected unknown tag must not match the tag that request holds.
   always @(negedge clk_i or negedge rst_ni) begin
@@ -1184,6 +1326,7 @@ module tb_l2_model
       beyond_driven    <= 1'b0;
       unknown_driven   <= 1'b0;
     end else begin
+      stage_at_fall();
       beyond_driven    <= stage_valid && stage_beyond;
       unknown_driven   <= stage_valid && stage_unknown;
       link_rsp_valid_o <= stage_valid;

@@ -1957,10 +1957,12 @@ module tb_ref_model
         default: ;
       endcase
     end
-    if (link_rsp_valid_i) assembly_beat();
+    // a tag is outstanding from the cycle its request is on the channel, so a beat of that cycle
+    // can answer it
     if (link_req_valid_i && (link_req_i.kind == LINK_READ || link_req_i.kind == LINK_ATOMIC)) begin
       data_tag_open[link_req_i.tag] = 1;
     end
+    if (link_rsp_valid_i) assembly_beat();
     if (link_rsp_credit_i) rsp_credits_returned++;
     if (link_rsp_valid_i) rsp_beats++;
     if (rsp_credits_returned > rsp_beats)
