@@ -491,6 +491,31 @@ events met and fails when there were none.
        of another wave to a line that this other wave holds in the same way. ``CNT_ADVANCE`` must
        rise by one and the load must hit, and a load of the acquiring wave must then return the
        remote write. Every pair must be taken on consecutive edges.
+   * - ``corner_beat_on_request``
+     - The L2 model answers a request in the cycle in which it is on the request channel: a read
+       and a returning atomic with beat 0 of their data response, a system acquire and a system
+       release with their acknowledgement. It answers only a request that it can perform at once,
+       while no other beat is due, and sends the later beats of an atomic once its operands have
+       arrived and it has been performed. Each kind is placed alone six times on a quiet block,
+       with loads of the line from two waves behind it, then in eight bursts of all four kinds,
+       then under 1,500 random requests in which half of the requests that can be answered at
+       once are. The testbench counts at the ports the beats that carry the tag of the request in
+       their own cycle, and fails when a placed round has none or a kind is never answered. The
+       reference model checks every load and returning atomic, every request must complete
+       within 2,000 cycles, ``ERR_STATUS`` must stay zero, and ``irq_o`` must stay low with
+       ``IRQ_EN`` set. A write or reduction is never answered in its request cycle, because its
+       data follow on the write-data channel and the L2 acknowledges it only once it has been
+       applied.
+   * - ``corner_beat_before_read``
+     - A load on a quiet block gives the edges from its handshake to its read request. Each round
+       then has the L2 hold 0, 1 or 5 reads, so that the next read takes the lowest free MSHR, and
+       sends a data beat with that read's tag one or two edges before the read is on the request
+       channel, once with beat index 0 and once with a nonzero index. A round fails when the read
+       does not carry that tag or the beat misses its edge. Beat 0 must set ``LINK_TAG`` alone and
+       the other index ``LINK_BEAT`` alone, each recording line 0, with the interrupt under
+       ``IRQ_EN`` in every other round. The beat's credit must come back, and the response that
+       follows must answer the read and a load of another wave that merged into it, which the
+       reference model checks against the L2's data.
 
 On seeds 1 to 3 of both builds, ``corner_err_pairs`` made 374 runs on the large build and 380 on
 the small one, 12 of them with two causes in one request, and every run came at the cycles that

@@ -1,2 +1,2 @@
 CORNER_TESTS := corner_err_same_cycle corner_err_pairs corner_credit_same_cycle \
-  corner_epoch_forward
+  corner_epoch_forward corner_beat_on_request corner_beat_before_read

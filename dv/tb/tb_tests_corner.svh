@@ -1,5 +1,6 @@
 // corner tests: errors of the pipeline and the link in one cycle, credits spent and returned in
-// one cycle, acquire epochs forwarded from C to T
+// one cycle, acquire epochs forwarded from C to T, response beats in and just before the cycle of
+// the request with their tag
 
 localparam logic [ApbDataW-1:0] CornerScopeBit = 1 << ERR_BAD_SCOPE;
 
@@ -11,7 +12,14 @@ longint corner_beat_edge = -1;
 longint corner_irq_first = -1;
 logic [2:0] corner_watch_kind = LINK_READ;
 line_addr_t corner_watch_line = '0;
+link_tag_t corner_req_tag = '0;
 bit corner_rel_flags[MaxWaves][$];
+
+// beats that carry the tag of the request on the request channel in their own cycle, per request
+// kind, and the first data beat of a watched tag
+int unsigned corner_answered[8] = '{default: 0};
+link_tag_t corner_stray_tag = '0;
+longint corner_stray_edge = -1;
 
 // credits held on each channel as counted at the ports, and the cycles of interest
 int corner_req_held = ReqCredits;
@@ -48,6 +56,16 @@ always @(posedge clk) begin
     if (link_req_valid && link_req.kind == corner_watch_kind && link_req.line == corner_watch_line &&
         corner_req_edge < 0) begin
       corner_req_edge = corner_edge;
+      corner_req_tag  = link_req.tag;
+    end
+    if (link_req_valid && link_rsp_valid && link_rsp.tag == link_req.tag && link_rsp.beat == 0 &&
+        (link_rsp.kind == LINK_RSP_ACK) == (link_req.kind == LINK_SYS_ACQ ||
+                                            link_req.kind == LINK_SYS_REL)) begin
+      corner_answered[link_req.kind]++;
+    end
+    if (link_rsp_valid && link_rsp.kind == LINK_RSP_DATA && link_rsp.tag == corner_stray_tag &&
+        corner_stray_edge < 0) begin
+      corner_stray_edge = corner_edge;
     end
     if (link_rsp_valid && link_rsp.error && corner_beat_edge < 0) corner_beat_edge = corner_edge;
     if (irq && corner_irq_first < 0) corner_irq_first = corner_edge;
@@ -1551,7 +1569,226 @@ task automatic corner_test_epoch_forward();
   if (corner_clamp_forwards == 0) u_ref.fail("no load at T met a clamp of its acquire epoch");
 endtask
 
+// every request accepted and answered within a bound, or the test ends with the error status
+task automatic corner_wait_done(string what);
+  longint unsigned start = u_ref.cycle;
+  logic [ApbDataW-1:0] status;
+  @(posedge clk);
+  while ((!u_coal.idle() || u_ref.outstanding() != 0) && u_ref.cycle - start < 2000) begin
+    @(posedge clk);
+  end
+  if (u_coal.idle() && u_ref.outstanding() == 0) return;
+  apb_read(ApbErrStatus, status);
+  u_ref.dump();
+  u_ref.fail($sformatf("%s: %0d operations outstanding 2000 cycles on (cycle %0d), ERR_STATUS %h",
+                       what, u_ref.outstanding(), u_ref.cycle, status));
+  $fatal(1, "TEST FAILED");
+endtask
+
+// One request answered in its own cycle, with loads of the line from other waves behind it.
+task automatic corner_answer_round(logic [2:0] kind, int unsigned round);
+  int unsigned w = round % Waves;
+  int unsigned other = (round + 1) % Waves;
+  line_addr_t x = fresh_line();
+  int unsigned answered_before = corner_answered[kind];
+  bit wide = round % 2;
+  string what = $sformatf("round %0d kind %0d", round, kind);
+
+  u_l2.set_answer_on_request(8'(1 << kind), 1000);
+  case (kind)
+    LINK_READ: begin
+      void'(send_load(w, x, round % 2 ? '1 : lane_bytes(lane_mask_t'($urandom()) | 1)));
+      if (round % 4 >= 2) void'(send_load(other, x, lane_bytes(lane_mask_t'($urandom()) | 1)));
+    end
+    LINK_ATOMIC: begin
+      void'(send_atomic(w, x, atomic_mask(wide, lane_mask_t'($urandom()) | 1), amo_e'(round % 8),
+                        wide, 1'b1, SCOPE_DEV, atomic_operands(wide)));
+    end
+    LINK_SYS_ACQ: begin
+      void'(send_acquire(w, SCOPE_SYS));
+    end
+    default: begin
+      if (round % 2) void'(send_store(w, x, lane_bytes(lane_mask_t'($urandom()) | 1)));
+      void'(send_release(w, SCOPE_SYS));
+    end
+  endcase
+  corner_wait_done(what);
+  u_l2.set_answer_on_request('0, 0);
+
+  void'(send_load(other, x));
+  void'(send_load(w, x, lane_bytes(32'h8000_0001)));
+  corner_wait_done(what);
+  if (corner_answered[kind] == answered_before) u_ref.fail($sformatf("%s: not answered in its cycle", what));
+  if (kind == LINK_SYS_REL && corner_rel_flags[w].size() != 0 && corner_rel_flags[w][$]) begin
+    u_ref.fail($sformatf("%s: the system release of wave %0d completed with the error flag", what, w));
+  end
+endtask
+
+// The L2 answers requests in the cycle in which they are on the request channel: reads and
+// returning atomics with beat 0 of their data, system acquires and releases with their
+// acknowledgement. Each must be taken as the answer to that request, with no error.
+task automatic corner_test_beat_on_request();
+  logic [2:0] kinds[4] = '{LINK_READ, LINK_ATOMIC, LINK_SYS_ACQ, LINK_SYS_REL};
+  line_addr_t pool[$];
+  int unsigned round = 0;
+
+  u_l2.set_fixed_latency(20);
+  apb_write(ApbCtrl, 32'h1);
+  regs_clear_errors();
+  corner_irq_first = -1;
+
+  // each kind alone on a quiet block
+  foreach (kinds[k]) begin
+    for (int unsigned i = 0; i < 6; i++) begin
+      corner_answer_round(kinds[k], round);
+      round++;
+    end
+  end
+  regs_expect_error(0, 0, '0, "answers on a quiet block");
+
+  // every kind at once, answered whenever the L2 could perform the request at once
+  u_l2.set_answer_on_request(8'b0011_1001, 1000);
+  for (int unsigned i = 0; i < 8; i++) begin
+    line_addr_t x = fresh_line();
+    int unsigned w = (4 * i) % Waves;
+    void'(send_store(w, fresh_line(), lane_bytes(lane_mask_t'($urandom()) | 1)));
+    void'(send_release(w, SCOPE_SYS));
+    void'(send_load((w + 1) % Waves, x));
+    void'(send_atomic((w + 2) % Waves, fresh_line(), lane_bytes(32'hffff_ffff), AMO_ADD, 1'b0, 1'b1,
+                      SCOPE_DEV, atomic_operands(1'b0)));
+    void'(send_acquire((w + 3) % Waves, SCOPE_SYS));
+    void'(send_load((w + 3) % Waves, x));
+    corner_wait_done($sformatf("burst %0d", i));
+  end
+
+  // random traffic, half of the requests that can be answered at once answered in their cycle
+  for (int unsigned i = 0; i < 8; i++) pool.push_back(line_at(24 + i % 4, i));
+  u_l2.set_random_latency(4, 40);
+  u_l2.set_answer_on_request(8'b0011_1001, 500);
+  for (int unsigned n = 0; n < 1500; n++) begin
+    int unsigned w = $urandom_range(Waves - 1, 0);
+    int unsigned kind = $urandom_range(99, 0);
+    line_addr_t line = kind < 20 ? fresh_line() : pool[$urandom_range(pool.size() - 1, 0)];
+    bit wide = $urandom_range(1, 0);
+    while (u_coal.queued() > 3) @(posedge clk);
+    if (kind < 40) void'(send_load(w, line, random_mask()));
+    else if (kind < 60) void'(send_store(w, line, random_mask()));
+    else if (kind < 72) begin
+      void'(send_atomic(w, line, atomic_mask(wide, lane_mask_t'($urandom()) | 1),
+                        amo_e'($urandom_range(7, 0)), wide, 1'b1, SCOPE_DEV, atomic_operands(wide)));
+    end else if (kind < 80) void'(send_acquire(w, scope_e'($urandom_range(2, 0))));
+    else if (kind < 94) void'(send_release(w, scope_e'($urandom_range(2, 0))));
+    else wait_cycles($urandom_range(10, 1));
+  end
+  corner_wait_done("random traffic");
+  u_l2.set_answer_on_request('0, 0);
+  regs_settle();
+
+  $display("requests answered in their own cycle: %0d reads, %0d returning atomics, %0d system acquires, %0d system releases",
+           corner_answered[LINK_READ], corner_answered[LINK_ATOMIC], corner_answered[LINK_SYS_ACQ],
+           corner_answered[LINK_SYS_REL]);
+  foreach (kinds[k]) begin
+    if (corner_answered[kinds[k]] == 0) begin
+      u_ref.fail($sformatf("no request of kind %0d was answered in its own cycle", kinds[k]));
+    end
+  end
+  if (u_l2.strays_sent != 0) u_ref.fail("a stray beat was sent");
+  regs_expect_error(0, 0, '0, "answers in the request cycle");
+  if (corner_irq_first >= 0) u_ref.fail($sformatf("irq_o rose at edge %0d", corner_irq_first));
+  apb_write(ApbCtrl, 0);
+endtask
+
+// One read whose tag comes in a data beat offset edges ahead of the read request. Busy reads are
+// held by the L2 first, so the read takes MSHR busy, the lowest free one. The lead is the count
+// of edges from the handshake of a load on a quiet block to its read request.
+task automatic corner_early_round(int unsigned busy, int unsigned offset, int unsigned beat,
+                                  longint lead, int unsigned round);
+  line_addr_t x = fresh_line();
+  int unsigned w = round % Waves;
+  int unsigned other = (round + 1) % Waves;
+  link_tag_t tag = read_tag(LinkIdxW'(busy));
+  longint target;
+  longint unsigned start;
+  logic [ApbDataW-1:0] status_bit = beat == 0 ? LinkTagBit : LinkBeatBit;
+  string what = $sformatf("round %0d (tag %h, beat %0d, %0d edges early)", round, tag, beat, offset);
+
+  apb_write(ApbCtrl, 32'(round % 2));
+  regs_clear_errors();
+  if (busy != 0) begin
+    u_l2.set_fixed_latency(400);
+    for (int unsigned i = 0; i < busy; i++) void'(send_load(w, fresh_line()));
+    wait_cycles(40);
+  end
+  u_l2.set_fixed_latency(30);
+
+  // the load, the stray beat and a load of the line from another wave one edge later
+  corner_watch_kind = LINK_READ;
+  corner_watch_line = x;
+  corner_req_edge   = -1;
+  corner_stray_tag  = tag;
+  corner_stray_edge = -1;
+  target = corner_edge + 3;
+  corner_push_at(target, make_req(OP_LOAD, other, x, '1, SCOPE_DEV));
+  u_l2.send_stray_at(int'(lead) - int'(offset) + 1, tag, beat);
+  @(negedge clk);
+  void'(send_load((round + 2) % Waves, x, lane_bytes(32'hf00f_0ff1)));
+
+  corner_wait_for(1'b0, what);
+  start = u_ref.cycle;
+  while (u_l2.stray_pending() && u_ref.cycle - start < 100) @(posedge clk);
+  if (corner_stray_edge < 0 || corner_req_tag != tag ||
+      corner_req_edge - corner_stray_edge != longint'(offset)) begin
+    u_ref.fail($sformatf("%s not placed: read with tag %h at edge %0d, beat at edge %0d", what,
+                         corner_req_tag, corner_req_edge, corner_stray_edge));
+  end
+  corner_wait_done(what);
+  regs_settle();
+  if (u_ref.rsp_credits_returned != u_ref.rsp_beats) begin
+    u_ref.fail($sformatf("%s: %0d response credits returned for %0d beats", what,
+                         u_ref.rsp_credits_returned, u_ref.rsp_beats));
+  end
+  link_check_status(status_bit, status_bit, '0, 1'b0, what);
+  regs_clear_errors();
+endtask
+
+// A data beat with the tag of the next read arrives before that read is on the request channel,
+// so the tag is not outstanding yet. The beat must be dropped with LINK_TAG (LINK_BEAT for a
+// nonzero beat index) and line 0, and the read must be answered by the response that follows.
+task automatic corner_test_beat_before_read();
+  int unsigned busy_counts[3] = '{0, 1, 5};
+  longint lead;
+  longint target;
+  line_addr_t x = fresh_line();
+  int unsigned round = 0;
+
+  u_l2.set_fixed_latency(30);
+  regs_clear_errors();
+  corner_watch_kind = LINK_READ;
+  corner_watch_line = x;
+  corner_req_edge   = -1;
+  target = corner_edge + 3;
+  corner_push_at(target, make_req(OP_LOAD, 0, x, '1, SCOPE_DEV));
+  corner_wait_for(1'b0, "lone read");
+  lead = corner_req_edge - target;
+  corner_wait_done("lone read");
+  $display("a load on a quiet block sends its read %0d edges after its handshake, with tag %h",
+           lead, corner_req_tag);
+
+  foreach (busy_counts[b]) begin
+    for (int unsigned offset = 1; offset <= 2; offset++) begin
+      corner_early_round(busy_counts[b], offset, 0, lead, round);
+      round++;
+      corner_early_round(busy_counts[b], offset, $urandom_range(LinkBeats - 1, 1), lead, round);
+      round++;
+    end
+  end
+  $display("%0d stray beats sent, %0d missed", u_l2.strays_sent, u_l2.strays_missed);
+  if (u_l2.strays_missed != 0) u_ref.fail("a stray beat could not be sent at its edge");
+endtask
+
 `TB_TEST("corner_err_same_cycle", corner_test_err_same_cycle())
 `TB_TEST("corner_credit_same_cycle", corner_test_credit_same_cycle())
 `TB_TEST("corner_err_pairs", corner_test_err_pairs())
 `TB_TEST("corner_epoch_forward", corner_test_epoch_forward())
+`TB_TEST("corner_beat_on_request", corner_test_beat_on_request())
+`TB_TEST("corner_beat_before_read", corner_test_beat_before_read())
