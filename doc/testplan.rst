@@ -540,6 +540,13 @@ times for requests and 37 times for write data on the small build, and 41 and 35
 large build. An acknowledgement took the L2's last response credit in a cycle with a credit
 returned 157 times on the small build and 193 times on the large build.
 
+On seeds 1 to 4 of both builds, ``corner_beat_on_request`` had from 77 to 102 reads, 13 to 22
+returning atomics, 8 to 26 system acquires and 14 to 17 system releases answered in their request
+cycle, and every request completed without an error. A load on a quiet block sent its read four
+edges after its handshake on both builds, and ``corner_beat_before_read`` placed all 12 of its
+beats at the planned edge in every run. At seed 1 the two tests took from 3 to 10 s on a shared
+machine.
+
 In ``corner_epoch_forward`` on seeds 1 to 3 of both builds, all 32 pairs of the illegal and
 other-wave rounds were taken on consecutive edges and every load of them hit. The rounds took the
 test from 10,304 to 14,840 cycles on the large build and from 1,438 to 6,230 on the small one, and
