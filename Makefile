@@ -212,7 +212,7 @@ GATES_KNOWN_al1_data_banks := c_dop_i
 GATES_KNOWN ?= $(GATES_KNOWN_$(PNR_UNIT))
 # Payload outputs may stay unknown after reset. Each one travels under a valid of the same unit,
 # copies a payload input, or is read from a table at an index input that the check leaves unknown.
-GATES_PAYLOAD_al1_epoch_mgr := acq_cpl_o
+GATES_PAYLOAD_al1_epoch_mgr := acq_cpl_o c_wave_epoch_o
 GATES_PAYLOAD_al1_mshr := a_fill_line_o err_line_o c_fill_epoch_o c_fill_slot_o c_push_o
 GATES_PAYLOAD_al1_tag_pipe := a_fill_index_o a_ret_wave_o a_ret_lanes_o a_rel_wave_o c_data_o
 GATES_PAYLOAD_al1_data_banks := d_rsp_line_o e_slot_o e_slot_data_o w_amo_mask_o w_amo_data_o
