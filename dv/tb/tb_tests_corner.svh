@@ -1293,6 +1293,9 @@ endtask
 int unsigned corner_acquire_forwards = 0;
 int unsigned corner_clamp_forwards = 0;
 
+// The counts and the wave age read signals inside the units, which a synthesized netlist does
+// not keep, so a gate-level build leaves them out and stops the test that needs them.
+`ifndef AL1_GATES
 always @(posedge clk) begin
   if (rst_n && u_dut.u_tag_pipe.t_valid_q && u_dut.u_tag_pipe.t_op_q.src == SRC_FRONT &&
       !u_dut.u_tag_pipe.t_op_q.illegal && u_dut.u_tag_pipe.t_op_q.op == OP_LOAD) begin
@@ -1311,6 +1314,12 @@ function automatic int corner_wave_age(int unsigned wave);
   return (int'(u_dut.u_epoch_mgr.epoch_q) - int'(u_dut.u_epoch_mgr.wave_epoch_q[wave]) + range) %
       range;
 endfunction
+`else
+function automatic int corner_wave_age(int unsigned wave);
+  $fatal(1, "the wave age needs the epoch manager's registers, which a netlist does not keep");
+  return 0;
+endfunction
+`endif
 
 // One miss and one acquire of wave v, which advance the epoch once.
 task automatic corner_advance(int unsigned v);

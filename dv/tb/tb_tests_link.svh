@@ -49,10 +49,12 @@ always @(posedge clk) begin
   end
   if (rst_n && req_valid) link_req_valid_cycles++;
   if (rst_n && req_valid && req_ready) link_req_taken_cycles++;
+`ifndef AL1_GATES
   if (rst_n && u_dut.u_tag_pipe.store_int_valid_i && u_dut.u_tag_pipe.store_int_i.src == SRC_INVAL
       && u_dut.u_tag_pipe.fill_valid_i) begin
     link_inval_fill_cycles++;
   end
+`endif
 end
 
 task automatic link_wait_waves_done(int unsigned waves, string what);

@@ -14,6 +14,7 @@ end
 // in-place result is written in that cycle
 longint wc_stage_holds = 0;
 
+`ifndef AL1_GATES
 always @(posedge clk) begin
   if (rst_n && u_dut.u_store_path.through_done && !u_dut.u_link.wd_empty &&
       u_dut.u_link.wd_credits_q != 0 && u_dut.u_link.wd_head_src == DATA_WC &&
@@ -22,6 +23,7 @@ always @(posedge clk) begin
     wc_stage_holds++;
   end
 end
+`endif
 
 // one byte, one word, a few words, random bytes, sparse bytes or the whole line, never empty
 function automatic byte_mask_t wc_mask();
