@@ -53,7 +53,8 @@ The targets outside CI took the following times.
    * - Target
      - Time
    * - ``make sweep``
-     - 2,411 s for the six builds that ``make test`` leaves out, one at a time
+     - 4,086 s for its eight builds at seed 1, one at a time with ``JOBS=2``, on a machine that two
+       layout runs and other testbench builds shared
    * - ``make model``
      - 7 min 55 s with generation and compilation
    * - ``make synth``
@@ -626,10 +627,12 @@ mutants`` runs them in the same way. Each is caught by a check of the reference 
 Parameter sweep
 ---------------
 
-``make sweep SWEEP_ONLY="small_e4 large_e16 large_e6 small_e12 wide_e4_default small_e4_dr11"
-SWEEP_PARALLEL=1`` ran the six builds of ``SWEEP_ALL`` that ``make test`` leaves out, at seed 1,
-without coverage instrumentation. The other two entries, ``wide_e4`` and ``small_e16``, are built
-and run by every ``make test``.
+``make sweep SWEEP_PARALLEL=1 JOBS=2`` built the eight entries of ``SWEEP_ALL`` one at a time,
+without coverage instrumentation, and ran their 21 tests at seed 1. Every test passed. The
+testbenches of that run were then run again outside make at seeds 2, 3 and 4, with the plusargs and
+the pass rule of the test runner, and every test passed at each seed. The sweep's own tests issue no
+atomics, so ``atomic_random`` was also run on each of the eight testbenches at seed 1, and it passed
+on all of them.
 
 .. list-table::
    :header-rows: 1
@@ -639,6 +642,14 @@ and run by every ``make test``.
      - Parameters
      - Tests
      - Result
+   * - ``wide_e4``
+     - large build, Ways = 2, EpochW = 4, Waves = 64
+     - ``dr11_acquire_miss``, ``epoch_wrap``, ``epoch_window``
+     - pass
+   * - ``small_e16``
+     - small build, EpochW = 16, Ways = 16, Mshrs = 4, Waves = 2
+     - ``epoch_random``, ``random_mix``
+     - pass
    * - ``small_e4``
      - small build, EpochW = 4, Ways = 2, Mshrs = 4, Waves = 2
      - ``epoch_random``, ``random_mix``, ``epoch_wrap``
@@ -663,6 +674,11 @@ and run by every ``make test``.
      - small build, EpochW = 4
      - ``dr11_acquire_miss``, ``epoch_wrap``, ``epoch_random``
      - pass
+
+The acquire latency printed by ``dr11_acquire_miss`` and ``epoch_window`` was 3 cycles on every
+build and seed that runs them. The wraparound tests run only on the 4-bit and 6-bit entries, and
+the random tests of the 12-bit and 16-bit entries issue fewer acquires than the counter has values,
+so the sweep never wraps a counter of 12 bits or more.
 
 Coverage
 --------
