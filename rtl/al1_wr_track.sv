@@ -624,52 +624,91 @@ module al1_wr_track
   `AL1_ASSERT_INIT(InvalTakesBackToBack, InvalDepth >= 2)
 
 `ifndef SYNTHESIS
-  // Release completion bound. A wave counts the cycles since its write counters cleared and its
-  // last store or release passed C. A system release counts as an outstanding write until its
-  // acknowledgement. Cycles in which a finished release of the wave waits for the lane, or its
-  // deferred flip waits at A, are not counted, because other waves and the front side set them.
-  // The longest case is a drain on the last acknowledgement with a full queue of deferred
-  // releases behind it, which leave one per cycle after their shared flip.
+  // Release completion bound. Every release counts the cycles since it reached C, and its count
+  // restarts while it or an earlier release of its wave waits on a write. A deferred release waits
+  // on no write of its own before its flip, so a wave that keeps writing cannot hold the flip off
+  // unseen. A system release waits on its own message until the acknowledgement. Cycles in which
+  // a finished release of the wave waits for the lane, or its deferred flip waits at A, are not
+  // counted, because other waves and the front side set them. The longest case is a drain on the
+  // last acknowledgement with a full queue of deferred releases behind it, which leave one per
+  // cycle after their shared flip.
   localparam int unsigned ReleaseBound = RelQueueDepth + 4;
   localparam int unsigned WaitW = $clog2(ReleaseBound + 2);
 
-  logic [WaitW-1:0] release_wait_q[Waves];
-  logic [Waves-1:0] release_busy;
-  logic [Waves-1:0] release_held;
-  logic [Waves-1:0] release_open;
+  logic [        WaitW-1:0] release_wait_q [Waves] [RelQueueDepth];
+  logic [        WaitW-1:0] release_wait_d [Waves] [RelQueueDepth];
+  logic [        WaitW-1:0] lane_wait_q;
+  logic [        WaitW-1:0] lane_wait_d;
+  logic [RelQueueDepth-1:0] release_blocked[Waves];
+  logic [        Waves-1:0] release_held;
+  logic [        Waves-1:0] release_late;
 
   always_comb begin
+    lane_wait_d = lane_wait_q;
+    if (lane_load) lane_wait_d = '0;
     for (int unsigned w = 0; w < Waves; w++) begin
-      logic system_wait;
-      logic lane_own;
-      system_wait = rel_q[w][work_slot[w]].sys
-          && rel_q[w][work_slot[w]].state inside {REL_DRAIN, REL_SYS_ISSUED, REL_SYS_ACK};
+      logic             blocked;
+      logic             lane_own;
+      logic [WaitW-1:0] waits    [RelQueueDepth];
+
+      // own writes or system message, and those of every earlier release
+      blocked = 1'b0;
+      for (int unsigned i = 0; i < RelQueueDepth; i++) begin
+        if (rel_q[w][i].valid && rel_q[w][i].state == REL_DRAIN
+            && (!count_zero[rel_q[w][i].old_phase][w] || rel_q[w][i].sys)) begin
+          blocked = 1'b1;
+        end
+        if (rel_q[w][i].valid && rel_q[w][i].state inside {REL_SYS_ISSUED, REL_SYS_ACK}) begin
+          blocked = 1'b1;
+        end
+        release_blocked[w][i] = blocked;
+      end
+
       lane_own = rel_cpl_valid_o && rel_cpl_o.wave == wave_t'(w);
-      release_busy[w] = !count_zero[0][w] || !count_zero[1][w]
-          || (c_wave_hit[w] && (c_join_i || c_release)) || (pending[w] && system_wait);
       release_held[w] = (head_done[w] && !pop[w]) || (relflip_want[w] && !relflip_admit[w])
           || (lane_own && !rel_cpl_ready_i);
-      release_open[w] = rel_q[w][0].valid || lane_own;
+
+      release_late[w] = lane_own && 32'(lane_wait_q) > ReleaseBound;
+      for (int unsigned i = 0; i < RelQueueDepth; i++) begin
+        waits[i] = release_wait_q[w][i];
+        if (release_blocked[w][i]) begin
+          waits[i] = '0;
+        end else if (!release_held[w] && 32'(waits[i]) <= ReleaseBound) begin
+          waits[i] = waits[i] + 1'b1;
+        end
+        if (rel_q[w][i].valid && 32'(release_wait_q[w][i]) > ReleaseBound) release_late[w] = 1'b1;
+      end
+
+      if (c_release && c_wave_hit[w] && c_wave_in_range) waits[tail_slot[w]] = '0;
+
+      // the count goes with the completion into the lane register
+      if (pop[w]) begin
+        lane_wait_d = waits[0];
+        for (int unsigned i = 0; i + 1 < RelQueueDepth; i++) waits[i] = waits[i+1];
+        waits[RelQueueDepth-1] = '0;
+      end
+
+      for (int unsigned i = 0; i < RelQueueDepth; i++) release_wait_d[w][i] = waits[i];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned w = 0; w < Waves; w++) release_wait_q[w] <= '0;
-    end else begin
+      lane_wait_q <= '0;
       for (int unsigned w = 0; w < Waves; w++) begin
-        if (release_busy[w]) begin
-          release_wait_q[w] <= '0;
-        end else if (!release_held[w] && 32'(release_wait_q[w]) <= ReleaseBound) begin
-          release_wait_q[w] <= release_wait_q[w] + 1'b1;
+        for (int unsigned i = 0; i < RelQueueDepth; i++) release_wait_q[w][i] <= '0;
+      end
+    end else begin
+      lane_wait_q <= lane_wait_d;
+      for (int unsigned w = 0; w < Waves; w++) begin
+        for (int unsigned i = 0; i < RelQueueDepth; i++) begin
+          release_wait_q[w][i] <= release_wait_d[w][i];
         end
       end
     end
   end
 
-  for (genvar w = 0; w < Waves; w++) begin : g_release_bound
-    `AL1_ASSERT(ReleaseWithinBound, release_open[w] |-> 32'(release_wait_q[w]) <= ReleaseBound)
-  end
+  `AL1_ASSERT_NEVER(ReleaseWithinBound, |release_late)
 `endif
 
 endmodule
