@@ -62,9 +62,15 @@ Proofs
    * - ``epoch_release``
      - ``al1_wr_track``
      - 2 waves, 1 write-combining and 1 combining entry, 2 write tags, release queues of 2
-     - Every release completion is accepted at most 9 cycles after the acknowledgement of the
-       last counted write of its wave reaches the unit, or after the release reaches C when no
-       write is left.
+     - Every release completion is accepted within ``RelQueueDepth`` + 6 counted cycles (8) of
+       the later of the release reaching C and the acknowledgement of the last write it waits
+       on. The lane may stall, a deferred flip may wait at A, and system and illegal releases
+       are included.
+     - bmc, depth 18
+   * - ``epoch_release_four_places``
+     - ``al1_wr_track``
+     - as ``epoch_release``, with release queues of 4 as in both builds
+     - The same bound, 10 counted cycles.
      - bmc, depth 20
    * - ``ret_path``
      - ``al1_ret_path``
@@ -89,8 +95,11 @@ Proofs
      - prove, PDR (ABC)
 
 ``epoch_window_line`` did not finish as an unbounded proof (``abc pdr`` passed 37 frames in about
-200 s), and ``epoch_release`` did not finish as one within 5 minutes, so both are bounded. The
-window and acquire properties are proved at 4 sets only.
+200 s), so it is bounded. The two release proofs are bounded too, because each further step of
+the search takes about four times as long as the one before. With two queue places depth 19 took
+102 s and depth 20 did not finish within 500 s. A bound one cycle lower fails at step 13 with two
+queue places and at step 17 with four, so both depths reach past the longest case. The window and
+acquire properties are proved at 4 sets only.
 
 Harnesses
 ---------
@@ -122,28 +131,51 @@ retires the line.
 Release completion
 ~~~~~~~~~~~~~~~~~~
 
-The release harness models stage C and the link around the write tracking unit. Stores join their
-wave in its current phase, writes are sent on free tags with a wave and phase that joined them,
-and each is acknowledged once. The release lane is always ready, a deferred phase flip is
-admitted at A in the cycle it is offered, and system releases are not included.
+The release harness models stage A and C, the link and the release lane around the write tracking
+unit. Stores join their wave in its current phase, writes are sent on free tags with a wave and
+phase that joined them, and every message is acknowledged once, with or without the error flag. A
+deferred flip and a system release operation are admitted at A only while offered, and either can
+wait there for any number of cycles. A system release operation pushes its message at C, and the
+message is sent on a free tag like a write. The release lane may be not ready in any cycle, and an
+invalidate is taken as soon as it is offered. Releases of device and system scope are driven,
+legal or illegal. A workgroup release is sequenced exactly like a device release, so it is left
+out.
 
-Simulation checks the bound in a general form that holds without these limits.
-``ReleaseWithinBound`` in ``al1_wr_track`` counts, for each wave, the cycles after its write
-counters clear, which is two cycles after the last acknowledgement reaches the unit, and after its
-last store or release passes C. A system release counts as an outstanding write until its system
-message is acknowledged. Cycles in which a finished release of the wave waits for the lane,
-because ``rel_cpl_ready_i`` is low or another wave takes the lane, and cycles in which its
-deferred flip is offered but not admitted at A are not counted. While a release of the wave has
-not been accepted, the count must not exceed ``RelQueueDepth`` + 4, which is 8 in both builds. The
-longest case is a release that drains on the acknowledgement with three deferred releases behind
-it, which complete one per cycle after their shared flip.
+The harness keeps its own queue of the releases of each wave, from C until the lane accepts the
+completion. A release taken at C is cut by its own phase flip, which the harness sees as a change
+of ``phase_o`` in the next cycle, and a deferred release is cut by the flip of its wave at C. From
+then on it waits on the writes of the phase it left, as counted from the harness's own records of
+joins, sends and acknowledgements, and a system release also waits on the acknowledgement of its
+message. Before the cut it waits on nothing of its own. A release that has once found its phase
+drained stays drained, because the unit flips into a phase only when it is drained
+(``FlipBeforeDrain``). Each release counts the cycles since it reached C, and the count restarts
+while it or an earlier release of its wave waits. Cycles in which a finished release of the wave
+waits for the lane, or its deferred flip waits at A, are not counted. The harness reads these two
+conditions from the unit by hierarchical reference, because the ports do not show which waves
+have a finished release. Every count must stay below ``RelQueueDepth`` + 6.
 
-A completion is therefore accepted within ``RelQueueDepth`` + 6 counted cycles of the last
-acknowledgement, which is 10 cycles in both builds and 8 with the two queue places of the proof.
-The proof's bound is one cycle longer, because it also counts the cycles in which the other wave
-takes the lane or the flip. The general form was checked formally only on a copy of the release
-harness, outside ``make formal`` (see the sign-off results). A count printed from a copy of the
-unit reached 6 in several top-level tests and 7 in ``random_mix`` on the large build.
+``ReleaseWithinBound`` in ``al1_wr_track`` states the same bound in the unit, for every build.
+Every release keeps its own count from the cycle in which it reaches C, and the count goes with
+the completion into the lane register. It restarts while the release, or an earlier release of
+its wave, waits. A release taken at C, or one whose deferred flip has passed C, waits while the
+counter of its old phase is not zero. A system release then waits until its message is
+acknowledged. Stores that the wave sends after the flip of a release do not restart its count, so
+a late flip is seen even while the wave keeps writing. Cycles in which a finished release of the
+wave waits for the lane, because ``rel_cpl_ready_i`` is low or another wave takes the lane, and
+cycles in which its deferred flip is offered but not admitted at A, are not counted. The count
+must not exceed ``RelQueueDepth`` + 4, which is 8 in both builds, because a counter clears two
+cycles after the acknowledgement reaches the unit. The longest case is a release that drains on
+the acknowledgement with three deferred releases behind it, which complete one per cycle after
+their shared flip. A completion is therefore accepted within ``RelQueueDepth`` + 6 counted cycles
+(10) of the later of the release reaching C and the acknowledgement of the last write it waits
+on. A count printed from a copy of the unit reached 6 in ``dr3_release``, ``release_lanes``,
+``random_mix`` and ``random_mix_wide`` on the large build.
+
+Note that a deferred release waits on every write that its wave joined before the deferred flip,
+including stores issued after the release reached C. The acknowledgements of those stores restart
+its count, so the bound does not limit the time from the last write issued before the release.
+Such a release completes no earlier than four cycles after the acknowledgement of the last store
+that its wave issued before the flip, however long the L2 takes.
 
 Return path
 ~~~~~~~~~~~
@@ -231,10 +263,10 @@ of ``make test``. They run beside the units' other assertions on the same rules,
      - ``al1_epoch_mgr``
      - ``AcqNextCycle``
      - an acquire at C that finds the completion FIFO drained is on the lane in the next cycle
-   * - ``epoch_release``
+   * - ``epoch_release``, ``epoch_release_four_places``
      - ``al1_wr_track``
      - ``ReleaseWithinBound``
-     - the general release completion bound above
+     - the release completion bound above, per release
    * - ``ret_path``
      - ``al1_ret_path``
      - ``PopInTakeOrder``

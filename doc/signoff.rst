@@ -696,8 +696,8 @@ The cover point ``cov_dr4_wc_data_pending`` of design review DR-4 was hit 91 tim
 Formal proofs
 -------------
 
-``make formal`` proves the eight properties of the formal proofs reference at small sizes, six
-unbounded and two bounded. The times below come from separate runs on a shared machine and are
+``make formal`` proves the nine properties of the formal proofs reference at small sizes, six
+unbounded and three bounded. The times below come from separate runs on a shared machine and are
 wall-clock times unless processor time is named.
 
 .. list-table::
@@ -725,9 +725,13 @@ wall-clock times unless processor time is named.
      - PASS
      - 45 s
    * - ``epoch_release``
+     - bmc, depth 18
+     - PASS
+     - 29 s (20 s processor time)
+   * - ``epoch_release_four_places``
      - bmc, depth 20
      - PASS
-     - 44 s
+     - 147 s (97 s processor time)
    * - ``ret_path``
      - prove, k-induction, depth 2 (Bitwuzla)
      - PASS
@@ -766,17 +770,24 @@ Each harness was also run once against a planted fault, outside ``make formal``,
      - the sweeper's retirement removed from their shared harness, at 4-bit epochs
      - fails at step 19, within the depth of ``epoch_window_line``
    * - ``epoch_release``
-     - completion bound of 8 cycles instead of 9
-     - fails at step 14
+     - completion bound of 7 counted cycles instead of 8
+     - fails at step 13
+   * - ``epoch_release_four_places``
+     - completion bound of 9 counted cycles instead of 10
+     - fails at step 17
 
 Not run in ``make formal``:
 
 * ``epoch_window_line`` did not finish as an unbounded proof (``abc pdr`` passed 37 frames in about
-  200 s), and ``epoch_release`` did not finish as one within 5 minutes, so both are bounded.
+  200 s), so it is bounded. The release proofs are bounded because each step of the search takes
+  about four times as long as the one before. With two queue places depth 19 took 102 s and depth
+  20 did not finish within 500 s, and depth 21 with four places was not tried.
 * The window and acquire properties were proved at 4 sets only.
-* The general release completion bound was checked only on a copy of the release harness. It passed
-  at depth 24 with two release queue places and at depth 28 with four, and with a bound one lower
-  it failed at steps 13 and 16.
+* The release harness checks only the completion bound. Checks that a completion answers the
+  oldest release of its wave after every write it waits on, and that the phase flips only into a
+  drained phase, made the search many times slower (the phase check alone took 400 s to depth
+  17), so they were left out. Ordering and
+  drain are checked in simulation by the reference model and by ``FlipBeforeDrain``.
 * The check that ``tb_epoch_monitor`` fails with the sweeper disabled has not been run.
 
 Model checking
