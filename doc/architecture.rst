@@ -593,8 +593,10 @@ holds its wave and flips the wave's phase. A device or workgroup release whose o
 already drained completes at once, and otherwise it waits in ``REL_DRAIN``. A release that finds
 an earlier one pending is deferred. Once the earlier ones are done, an internal flip operation
 goes down the pipe, closes every entry that holds the wave and flips the phase again, and every
-release deferred so far moves to ``REL_DRAIN`` on that one flip. This bounds each release by the
-writes issued before it.
+release deferred so far moves to ``REL_DRAIN`` on that one flip. A deferred release therefore also
+waits for the stores that its wave issues after it and before that flip, because they join the
+phase that the flip drains. Its completion is bounded by the acknowledgement of those stores, not
+only of the writes issued before it.
 
 A system release drains its old phase first. It then requests a system release operation, which
 pushes the system release message at C, and it completes on that message's acknowledgement.
