@@ -35,6 +35,8 @@ module tb_ref_model
     input line_data_t  wr_data_i,
     input logic        wr_remote_i,
     input logic        wr_failed_i,
+    input logic        rd_valid_i,
+    input line_addr_t  rd_line_i,
     input int unsigned l2_errors_i
 );
 
@@ -191,6 +193,31 @@ module tb_ref_model
 
   remote_op_t remote_expect[$];
   int unsigned remote_met_pending;
+
+  // A workgroup atomic performed in place works on the L1 copy: L2's line as of one read, plus
+  // every write of this block since. The copy may therefore lack remote operations that L2 applied
+  // after the read, but none that it applied before the wave's last acquire took effect.
+  // wg_limit[s] is the newest L2 cycle whose remote operations the copy of atomic s held. An open
+  // atomic has no entry, is computed with NoLimit (every remote operation, which is also what an
+  // atomic performed by L2 sees) and is checked against every limit it can still have.
+  localparam longint NoLimit = 64'h7fff_ffff_ffff_ffff;
+  localparam int unsigned MaxChoices = 4096;
+  longint wg_acq[longint];
+  longint wg_limit[longint];
+  line_data_t wg_old_allowed[longint][$];
+  longint remote_last[line_addr_t];
+  longint read_at[line_addr_t][$];
+  longint open_seq[$];
+  longint open_limits[longint][$];
+  int unsigned open_choices;
+  version_q_t saved_history[LineBytes];
+  line_data_t saved_old[longint];
+  int unsigned remote_met_workgroup;
+  int unsigned wg_remote_skipped;
+  int unsigned wg_remote_taken;
+  int unsigned wg_choice_checks;
+  bit [255:0] load_allowed[LineBytes];
+  bit load_near_dead;
   longint lane_ops_applied;
   longint lane_ops_dead;
   longint remote_ops_issued;
@@ -328,6 +355,10 @@ module tb_ref_model
     remote_lane_ops_issued = 0;
     remote_lane_ops_applied = 0;
     remote_met_pending = 0;
+    remote_met_workgroup = 0;
+    wg_remote_skipped = 0;
+    wg_remote_taken = 0;
+    wg_choice_checks = 0;
     for (int w = 0; w < WaveSlots; w++) begin
       last_acq[w] = -1;
       rel_offered_at[w] = 0;
@@ -637,8 +668,23 @@ module tb_ref_model
     return 0;
   endfunction
 
-  // Recompute one pending device atomic on the values ahead of it in L2 order, and the old value a
-  // returning one must see.
+  function automatic longint wg_limit_of(longint s);
+    return wg_limit.exists(s) ? wg_limit[s] : NoLimit;
+  endfunction
+
+  // value of a byte just ahead of history index `index` on a copy that holds the remote
+  // operations up to L2 cycle `limit`
+  function automatic logic [7:0] copy_before(longint k, int index, longint limit);
+    for (int i = index - 1; i > 0; i--) begin
+      if (history[k][i].kind == VER_DEAD) continue;
+      if (history[k][i].kind == VER_REMOTE && history[k][i].t_l2 > limit) continue;
+      return history[k][i].value;
+    end
+    return history[k][0].value;
+  endfunction
+
+  // Recompute one pending atomic on the values ahead of it, in L2 order for one that L2 performs
+  // and on its copy for one performed in place, and the old value a returning one must see.
   function automatic void replay_atomic(line_addr_t line, longint s);
     amo_class_t c = atomic_class[s];
     int unsigned size = c.wide ? 8 : 4;
@@ -648,13 +694,15 @@ module tb_ref_model
       bit present = 1;
       logic [63:0] old = '0;
       logic [63:0] value;
+      longint limit = NoLimit;
       for (int unsigned t = 0; t < size; t++) begin
         at[t] = pending_index(line, size * e + t, s);
         if (at[t] < 0) present = 0;
       end
       if (!present) continue;
+      if (history[key(line, size * e)][at[0]].kind == VER_ATOMIC_WG) limit = wg_limit_of(s);
       for (int unsigned t = 0; t < size; t++) begin
-        old[8*t+:8] = value_before(key(line, size * e + t), at[t]);
+        old[8*t+:8] = copy_before(key(line, size * e + t), at[t], limit);
       end
       value = amo_apply(c.amo, c.wide, old, element_of(operands, size, e));
       for (int unsigned t = 0; t < size; t++) begin
@@ -693,6 +741,121 @@ module tb_ref_model
     foreach (order[j]) replay_atomic(line, order[j]);
   endfunction
 
+  // Limits under which the open workgroup atomic s takes another value. Its copy came from a read
+  // of the line that L2 performed after the wave's last acquire took effect, and a read sees the
+  // line as it was before the remote operation of its own cycle. A limit is kept when it leaves
+  // out a remote operation on the atomic's bytes that no write of this block covers and that no
+  // other limit leaves out first.
+  function automatic void wg_limits(line_addr_t line, longint s, ref longint limits[$]);
+    longint t_a = acq_bound(wg_acq.exists(s) ? wg_acq[s] : -1);
+    longint remotes[$];
+    longint firsts[$];
+    limits.delete();
+    limits.push_back(NoLimit);
+    if (!read_at.exists(line)) return;
+    for (int unsigned b = 0; b < LineBytes; b++) begin
+      longint k = key(line, b);
+      int at = pending_index(line, b, s);
+      if (at < 0) continue;
+      for (int i = at - 1; i > 0; i--) begin
+        version_t v = history[k][i];
+        if (v.kind == VER_DEAD) continue;
+        if (v.kind != VER_REMOTE || v.t_l2 < t_a) break;
+        remotes.push_back(v.t_l2);
+      end
+    end
+    if (remotes.size() == 0) return;
+    for (int i = read_at[line].size() - 1; i >= 0 && read_at[line][i] >= t_a; i--) begin
+      longint limit = read_at[line][i] - 1;
+      longint first = NoLimit;
+      bit listed = 0;
+      foreach (remotes[j]) if (remotes[j] > limit && remotes[j] < first) first = remotes[j];
+      if (first == NoLimit) continue;
+      foreach (firsts[j]) listed |= firsts[j] == first;
+      if (listed) continue;
+      firsts.push_back(first);
+      limits.push_back(limit);
+    end
+  endfunction
+
+  // the open workgroup atomics of a line up to seq bound that can take more than one value
+  function automatic void find_open(line_addr_t line, longint bound);
+    bit listed[longint];
+    open_seq.delete();
+    open_limits.delete();
+    open_choices = 1;
+    if (!remote_last.exists(line)) return;
+    for (int unsigned b = 0; b < LineBytes; b++) begin
+      longint k = key(line, b);
+      for (int i = first_pending[k]; i < history[k].size(); i++) begin
+        version_t v = history[k][i];
+        longint limits[$];
+        if (v.kind != VER_ATOMIC_WG || v.seq > bound || wg_limit.exists(v.seq) ||
+            listed.exists(v.seq)) begin
+          continue;
+        end
+        listed[v.seq] = 1;
+        wg_limits(line, v.seq, limits);
+        if (limits.size() < 2) continue;
+        open_seq.push_back(v.seq);
+        open_limits[v.seq] = limits;
+        if (open_choices <= MaxChoices) open_choices *= limits.size();
+      end
+    end
+    open_seq.sort();
+    if (open_choices > MaxChoices) begin
+      fail($sformatf(
+           "line %h has %0d open workgroup atomics with more than %0d combined values, which the model cannot try",
+           line,
+           open_seq.size(),
+           MaxChoices
+           ));
+    end
+  endfunction
+
+  // Choice c of the open atomics, as a mixed-radix number with the first limit (NoLimit) of each
+  // as digit zero, so choice 0 is what the model assumes when nothing is open.
+  function automatic void apply_choice(line_addr_t line, int unsigned c);
+    foreach (open_seq[j]) begin
+      int unsigned n = open_limits[open_seq[j]].size();
+      wg_limit[open_seq[j]] = open_limits[open_seq[j]][c%n];
+      c /= n;
+    end
+    replay_line(line, 1'b1);
+  endfunction
+
+  function automatic longint choice_limit(longint s, int unsigned c);
+    foreach (open_seq[j]) begin
+      int unsigned n = open_limits[open_seq[j]].size();
+      if (open_seq[j] == s) return open_limits[s][c%n];
+      c /= n;
+    end
+    return NoLimit;
+  endfunction
+
+  function automatic void save_line(line_addr_t line);
+    for (int unsigned b = 0; b < LineBytes; b++) saved_history[b] = history[key(line, b)];
+    saved_old = atomic_old;
+  endfunction
+
+  function automatic void restore_line(line_addr_t line);
+    for (int unsigned b = 0; b < LineBytes; b++) history[key(line, b)] = saved_history[b];
+    atomic_old = saved_old;
+    foreach (open_seq[j]) wg_limit.delete(open_seq[j]);
+  endfunction
+
+  // An atomic whose copy turned out to be the one of this limit. NoLimit becomes the present
+  // cycle, because a copy that held every remote operation so far holds none that comes later.
+  function automatic void fix_limit(longint s, longint limit);
+    if (limit == NoLimit) begin
+      wg_remote_taken++;
+      wg_limit[s] = cycle;
+    end else begin
+      wg_remote_skipped++;
+      wg_limit[s] = limit;
+    end
+  endfunction
+
   // a remote unit posts an operation; L2 applies them in this order
   function automatic void remote_posted(bit reduce, line_addr_t line, byte_mask_t mask,
                                         line_data_t data, amo_e amo, logic wide);
@@ -710,6 +873,7 @@ module tb_ref_model
   // A remote operation applied by L2 takes its place after every performed version and ahead of
   // the pending ones, whose atomics are then replayed on it.
   function automatic void l2_remote(line_addr_t line, byte_mask_t mask, line_data_t data);
+    bit met_workgroup = 0;
     remote_op_t op;
     line_data_t expected;
     int unsigned size;
@@ -769,6 +933,16 @@ module tb_ref_model
         break;
       end
     end
+    // a workgroup atomic pending on these bytes is replayed with its limit, like every other
+    // workgroup atomic of the line that may depend on it
+    for (int unsigned b = 0; b < LineBytes; b++) begin
+      longint k = key(line, b);
+      for (int i = first_pending[k]; i < history[k].size(); i++) begin
+        met_workgroup |= op.mask[b] && history[k][i].kind == VER_ATOMIC_WG;
+      end
+    end
+    if (met_workgroup) remote_met_workgroup++;
+    remote_last[line] = cycle;
     for (int unsigned b = 0; b < LineBytes; b++) begin
       longint k;
       int unsigned fp;
@@ -776,17 +950,6 @@ module tb_ref_model
       if (!op.mask[b]) continue;
       k  = key(line, b);
       fp = first_pending[k];
-      for (int i = fp; i < history[k].size(); i++) begin
-        // an in-place atomic was computed on the L1 copy, which may lack this operation
-        if (history[k][i].kind == VER_ATOMIC_WG) begin
-          fail($sformatf(
-               "remote operation on line %h byte %0d meets a pending workgroup atomic, which the model cannot order",
-               line,
-               b
-               ));
-          break;
-        end
-      end
       v = '{
           value: byte_of(expected, b),
           kind: VER_REMOTE,
@@ -798,7 +961,7 @@ module tb_ref_model
       history[k].insert(fp, v);
       first_pending[k] = fp + 1;
     end
-    replay_line(line, 1'b0);
+    replay_line(line, met_workgroup);
   endfunction
 
   // An ATOMIC message with an empty mask belongs to the oldest unclaimed returning atomic of its
@@ -1061,6 +1224,77 @@ module tb_ref_model
     return cut;
   endfunction
 
+  // whether every byte of a write message matches the line's pending requests, as l2_write
+  // matches them
+  function automatic bit write_fits(line_addr_t line, byte_mask_t mask, line_data_t data,
+                                    write_msg_t msg);
+    longint cut = write_cut(line, mask, data, msg, 1'b1);
+    for (int unsigned b = 0; b < LineBytes; b++) begin
+      longint k = key(line, b);
+      int unsigned fp = first_pending[k];
+      if (!mask[b]) continue;
+      if (write_match(line, b, byte_of(data, b), msg, 1'b1, cut) >= 0) continue;
+      if (fp > 0 && is_atomic(history[k][fp-1].kind) && history[k][fp-1].value == byte_of(data, b))
+        continue;
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  // A write message carries the results of in-place atomics. The open ones it may carry take the
+  // first choice under which every byte of the message matches. A returning one keeps the old
+  // values of every choice that matches, because its response may show any of them.
+  function automatic void resolve_write(line_addr_t line, byte_mask_t mask, line_data_t data,
+                                        write_msg_t msg, ref longint resolved[$]);
+    int fit = -1;
+    line_data_t olds[longint][$];
+    resolved.delete();
+    find_open(line, msg.bound);
+    if (open_seq.size() == 0 || open_choices > MaxChoices) return;
+    wg_choice_checks++;
+    save_line(line);
+    for (int unsigned c = 0; c < open_choices; c++) begin
+      apply_choice(line, c);
+      if (!write_fits(line, mask, data, msg)) continue;
+      if (fit < 0) fit = c;
+      foreach (open_seq[j]) begin
+        longint s = open_seq[j];
+        bit listed = 0;
+        if (!atomic_old.exists(s)) continue;
+        if (olds.exists(s)) foreach (olds[s][i]) listed |= olds[s][i] == atomic_old[s];
+        if (!listed) olds[s].push_back(atomic_old[s]);
+      end
+    end
+    restore_line(line);
+    if (fit < 0) return;
+    foreach (open_seq[j]) begin
+      longint s = open_seq[j];
+      resolved.push_back(s);
+      if (olds.exists(s) && olds[s].size() > 1) wg_old_allowed[s] = olds[s];
+    end
+    apply_choice(line, fit);
+  endfunction
+
+  // An atomic that the write did not carry is open again. One that it carried keeps its limit.
+  function automatic void settle_write(line_addr_t line, longint resolved[$]);
+    bit reopened = 0;
+    foreach (resolved[j]) begin
+      longint s = resolved[j];
+      bit pending = 0;
+      for (int unsigned b = 0; b < LineBytes; b++) pending |= pending_index(line, b, s) >= 0;
+      if (pending) begin
+        wg_limit.delete(s);
+        wg_old_allowed.delete(s);
+        reopened = 1;
+      end else if (wg_limit[s] == NoLimit) begin
+        wg_remote_taken++;
+      end else begin
+        wg_remote_skipped++;
+      end
+    end
+    if (reopened) replay_line(line, 1'b1);
+  endfunction
+
   // a write performed by L2
   function automatic void l2_write(line_addr_t line, byte_mask_t mask, line_data_t data,
                                    bit remote);
@@ -1069,6 +1303,7 @@ module tb_ref_model
     link_tag_t tag;
     bit has_tag = 0;
     longint cut;
+    longint resolved[$];
     if (!line_known.exists(line)) begin
       fail($sformatf("L2 performed a write to line %h that no request touched", line));
       return;
@@ -1090,6 +1325,7 @@ module tb_ref_model
       l2_atomic_write(line, mask, data, msg);
       return;
     end
+    if (have_msg) resolve_write(line, mask, data, msg, resolved);
     cut = have_msg ? write_cut(line, mask, data, msg, 1'b1) : 64'h7fff_ffff_ffff_ffff;
     for (int unsigned b = 0; b < LineBytes; b++) begin
       longint k;
@@ -1140,6 +1376,7 @@ module tb_ref_model
       end
       first_pending[k] = match + 1;
     end
+    settle_write(line, resolved);
   endfunction
 
   // one pending version that L2 never performed
@@ -1385,6 +1622,7 @@ module tb_ref_model
     atomic_msg_claimed.delete();
     empty_atomics.delete();
     empty_claimed.delete();
+    wg_old_allowed.delete();
     assembly_active = 0;
     data_tag_open.delete();
     sys_rel_tag.delete();
@@ -1516,61 +1754,127 @@ module tb_ref_model
     return bound;
   endfunction
 
+  // values that a byte of a load may return under the present history
+  function automatic void load_values(load_t ld, int unsigned b, longint t_a);
+    longint k = key(ld.line, b);
+    int lower = 0;
+    for (int i = 0; i < history[k].size(); i++) begin
+      version_t v = history[k][i];
+      bit own_l1 = v.kind == VER_LOCAL || is_atomic(v.kind);
+      if ((v.t_l2 >= 0 && v.t_l2 < t_a) || (own_l1 && v.seq < ld.seq)) lower = i;
+    end
+    for (int i = lower; i < history[k].size(); i++) begin
+      version_t v = history[k][i];
+      if (v.kind == VER_DEAD && dead_acked_at.exists(v.seq) &&
+          ld.t_acc >= dead_after[v.seq] && ld.t_acc < dead_acked_at[v.seq] + 16) begin
+        load_near_dead = 1;
+      end
+      if (v.kind == VER_DEAD && (ld.t_acc >= dead_after[v.seq] || never_loaded.exists(v.seq)))
+        continue;
+      if (v.t_vis <= cycle) load_allowed[b][v.value] = 1'b1;
+    end
+  endfunction
+
+  function automatic void collect_load_values(load_t ld, rsp_t r, longint t_a);
+    for (int unsigned lane = 0; lane < LineWords; lane++) begin
+      if (!r.lanes[lane]) continue;
+      for (int unsigned b = 4 * lane; b < 4 * lane + 4; b++) load_values(ld, b, t_a);
+    end
+  endfunction
+
+  // A load byte may return any version from the newest that it must see on. While workgroup
+  // atomics of the line are open, every value that a choice of their copies gives is allowed.
   function automatic void check_load_data(load_t ld, rsp_t r);
     longint t_a;
-    bit near_dead = 0;
     t_a = ld.system ? ld.t_acc : acq_bound(ld.acq_seq);
+    for (int unsigned b = 0; b < LineBytes; b++) load_allowed[b] = '0;
+    load_near_dead = 0;
+    find_open(ld.line, NoLimit);
+    if (open_seq.size() == 0 || open_choices > MaxChoices) begin
+      collect_load_values(ld, r, t_a);
+    end else begin
+      wg_choice_checks++;
+      save_line(ld.line);
+      for (int unsigned c = 0; c < open_choices; c++) begin
+        apply_choice(ld.line, c);
+        collect_load_values(ld, r, t_a);
+      end
+      restore_line(ld.line);
+    end
     for (int unsigned lane = 0; lane < LineWords; lane++) begin
       if (!r.lanes[lane]) continue;
       for (int unsigned b = 4 * lane; b < 4 * lane + 4; b++) begin
-        longint k = key(ld.line, b);
-        int lower = 0;
-        bit ok = 0;
         logic [7:0] got = byte_of(r.data, b);
         string allowed = "";
-        for (int i = 0; i < history[k].size(); i++) begin
-          version_t v = history[k][i];
-          bit own_l1 = v.kind == VER_LOCAL || is_atomic(v.kind);
-          if ((v.t_l2 >= 0 && v.t_l2 < t_a) || (own_l1 && v.seq < ld.seq)) lower = i;
+        if (load_allowed[b][got]) continue;
+        for (int unsigned value = 0; value < 256; value++) begin
+          if (load_allowed[b][value]) allowed = {allowed, $sformatf(" %h", value[7:0])};
         end
-        for (int i = lower; i < history[k].size(); i++) begin
-          version_t v = history[k][i];
-          if (v.kind == VER_DEAD && dead_acked_at.exists(v.seq) &&
-              ld.t_acc >= dead_after[v.seq] && ld.t_acc < dead_acked_at[v.seq] + 16) begin
-            near_dead = 1;
-          end
-          if (v.kind == VER_DEAD && (ld.t_acc >= dead_after[v.seq] || never_loaded.exists(v.seq)))
-            continue;
-          if (v.t_vis <= cycle) begin
-            if (v.value == got) ok = 1;
-            allowed = {allowed, $sformatf(" %h", v.value)};
-          end
-        end
-        if (!ok) begin
-          fail($sformatf(
-               {
-                 "load seq %0d wave %0d line %h byte %0d returned %h, allowed%s ",
-                 "(accepted %0d, acquire bound %0d)"
-               },
-               ld.seq,
-               r.wave,
-               ld.line,
-               b,
-               got,
-               allowed,
-               ld.t_acc,
-               t_a
-               ));
-          return;
-        end
+        fail($sformatf(
+             {
+               "load seq %0d wave %0d line %h byte %0d returned %h, allowed%s ",
+               "(accepted %0d, acquire bound %0d)"
+             },
+             ld.seq,
+             r.wave,
+             ld.line,
+             b,
+             got,
+             allowed,
+             ld.t_acc,
+             t_a
+             ));
+        return;
       end
     end
-    if (near_dead) dead_near_loads++;
+    if (load_near_dead) dead_near_loads++;
   endfunction
 
-  // a returning atomic gets exactly the value its operation was performed on
+  function automatic bit lanes_equal(line_data_t old, rsp_t r);
+    for (int unsigned lane = 0; lane < LineWords; lane++) begin
+      if (r.lanes[lane] && r.data[32*lane+:32] != old[32*lane+:32]) return 0;
+    end
+    return 1;
+  endfunction
+
+  // A returning atomic gets exactly the value its operation was performed on. One performed in
+  // place gets its copy, and the first of them that the response shows fixes its limit.
   function automatic void check_atomic_data(load_t ld, rsp_t r);
-    line_data_t old = atomic_old[ld.seq];
+    line_data_t old;
+    int match = -1;
+    bit agree = 1;
+    bit open = 0;
+    if (wg_old_allowed.exists(ld.seq)) begin
+      bit ok = 0;
+      foreach (wg_old_allowed[ld.seq][i]) ok |= lanes_equal(wg_old_allowed[ld.seq][i], r);
+      wg_old_allowed.delete(ld.seq);
+      if (ok) begin
+        atomic_old.delete(ld.seq);
+        return;
+      end
+    end
+    find_open(ld.line, ld.seq);
+    if (open_seq.size() != 0 && open_choices <= MaxChoices) begin
+      wg_choice_checks++;
+      save_line(ld.line);
+      for (int unsigned c = 0; c < open_choices; c++) begin
+        apply_choice(ld.line, c);
+        if (!atomic_old.exists(ld.seq) || !lanes_equal(atomic_old[ld.seq], r)) continue;
+        if (match < 0) match = c;
+        else if (choice_limit(ld.seq, c) != choice_limit(ld.seq, match)) agree = 0;
+      end
+      restore_line(ld.line);
+      foreach (open_seq[j]) open |= open_seq[j] == ld.seq;
+      if (match >= 0) begin
+        if (open && agree) begin
+          fix_limit(ld.seq, choice_limit(ld.seq, match));
+          replay_line(ld.line, 1'b1);
+        end
+        atomic_old.delete(ld.seq);
+        return;
+      end
+    end
+    old = atomic_old[ld.seq];
     atomic_old.delete(ld.seq);
     for (int unsigned lane = 0; lane < LineWords; lane++) begin
       if (!r.lanes[lane]) continue;
@@ -1625,6 +1929,7 @@ module tb_ref_model
     end else if (r.op == OP_STORE && !bad) begin
       accept_store(r);
     end
+    if (r.op == OP_ATOMIC && !bad && r.scope == SCOPE_WG) wg_acq[seq] = last_acq[r.wave];
     if (r.op == OP_ATOMIC && !bad) accept_atomic(r);
     if (r.op == OP_ATOMIC && !bad && r.amo_return && r.mask == '0) begin
       empty_atomics[r.line].push_back('{seq: seq, wave: r.wave, scope: scope_e'(r.scope),
@@ -2052,6 +2357,7 @@ module tb_ref_model
       cycle++;
       if (wr_valid_i && wr_failed_i) l2_write_failed(wr_line_i, wr_mask_i, wr_data_i);
       else if (wr_valid_i) l2_write(wr_line_i, wr_mask_i, wr_data_i, wr_remote_i);
+      if (rd_valid_i) read_at[rd_line_i].push_back(cycle);
       on_link();
       if (!acq_cpl_ready_i) acq_ready_low = cycle;
       if (req_valid_i && req_ready_i) on_request(req_i);

@@ -711,6 +711,7 @@ endtask
 `include "tb_tests_corner.svh"
 `include "tb_tests_wc.svh"
 `include "tb_tests_amoerr.svh"
+`include "tb_tests_remote.svh"
 
 initial begin
   rst_n = 1'b1;

@@ -204,6 +204,8 @@ module tb_top
       .wr_data_i(l2_wr_data),
       .wr_remote_i(l2_wr_remote),
       .wr_failed_i(l2_wr_failed),
+      .rd_valid_i(l2_rd_valid),
+      .rd_line_i(l2_rd_line),
       .l2_errors_i(l2_errors)
   );
 
