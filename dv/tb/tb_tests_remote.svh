@@ -14,8 +14,9 @@ endtask
 // first eight variants fill the line for the atomic's wave first, so the atomic runs in place.
 //   0  remote operation applied, then the atomic
 //   1  remote operation applied, then the atomic of another wave that did not fill the line
-//   2  the atomic, in half of the rounds a release that sends its write-through, then a
-//      remote operation 0 to 12 cycles after the last handshake
+//   2  the atomic, then a remote operation 0 to 12 cycles after its handshake, or in half of
+//      the rounds a release that sends the write-through and the remote operation 0 to 44
+//      cycles after the release's handshake
 //   3  remote operation applied, then an acquire of the wave, so the atomic misses
 //   4  remote operation, atomic, a second remote operation, a second atomic of the same wave
 //   5  remote operation, a store of another wave to part of the atomic's words, then the atomic
@@ -66,7 +67,10 @@ task automatic test_atomic_remote_wg();
       end
       2: begin
         id = send_atomic(w, l, mask, amo, wide, ret, SCOPE_WG, random_line());
-        if ((round / 16) % 2 == 1) id = send_release(w);
+        if ((round / 16) % 2 == 1) begin
+          id = send_release(w);
+          delay *= 4;
+        end
         wait_accepted(id);
         wait_cycles(delay);
         wg_remote_op(l, remote_mask, reduce);
