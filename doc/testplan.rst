@@ -770,6 +770,99 @@ returning atomic completing with the error flag before the L2 model had performe
 In ``make mutants`` at seed 1, a check of the reference model killed each of the four rows in the
 test that the row names.
 
+Remote operations on workgroup atomics
+--------------------------------------
+
+These top-level tests put remote writes and remote adds on the words of workgroup atomics, both
+while the atomics are pending in the L1 and on lines that the L1 holds when the atomics arrive. A
+workgroup atomic on a line that is resident and fresh for its wave runs in place on the L1's copy
+of the line, and its result reaches the L2 as a write. The copy holds the line as one read of the
+L2 returned it, plus every write of this block since, so a remote operation that the L2 applied
+after that read is overwritten on the atomic's words, as the atomic unit reference gives under
+"Remote operations on the same word". A workgroup atomic that misses is performed by the L2 like a
+device atomic, in whichever order the L2 applies it and the remote operation.
+
+The reference model sees neither whether an atomic ran in place nor which read filled its copy.
+It takes every read of the line that the L2 performed after the wave's last acquire took effect as
+a copy that the atomic may have used, and adds the L2's own order, which is also what an atomic
+that the L2 performs sees. The L2 model performs a read ahead of a remote operation of the same
+cycle. A remote operation applied before the acquire took effect is in every copy, and a write of
+this block ahead of the atomic hides the remote operations under its bytes. A load of any wave may
+return a value that any choice of copies gives. The old values of a returning atomic, and the write
+message that carries an in-place result, must each match one choice, and the first choice that
+matches is kept for the atomic, so later loads and atomics are checked against one value. When a
+write message matches several choices that give a returning atomic different old values, its
+response may carry any of them. The model fails the test when the open atomics of one line have
+more than 4,096 combined choices.
+
+Both tests run on both builds and check each load, atomic return, release completion, link
+message and final line against the reference model, and each test adds the checks given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Traffic and checks
+   * - ``atomic_remote_wg``
+     - 96 rounds, each on a fresh line, of a workgroup atomic that adds or xors random operands, at
+       both widths, returning or not, meeting a remote write or a remote add that covers its words
+       and others. In five of the eight variants the line is filled for the atomic's wave after an
+       acquire, and the remote operation is applied before the atomic, before an atomic of another
+       wave, before each of two atomics of the same wave, before a store of another wave to part
+       of the atomic's words, or before the atomic and once more after its write-through. The
+       atomic must run in place in these rounds, so the model must have found that its
+       write-through overwrote the remote operation. In the other variants the remote operation
+       is applied 0 to 12 cycles after the atomic's handshake, or 0 to 44 cycles after a release
+       of the wave that sends the write-through, or the wave acquires between the remote operation and the
+       atomic, which then misses and must include the remote operation, or the line is not
+       resident and the atomic follows a device atomic of another wave. Each round ends with
+       loads of both waves, their releases, and an acquire and a load of the atomic's wave. At
+       least one remote operation must reach the L2 while a workgroup atomic is pending.
+   * - ``atomic_random_remote_wg``
+     - The traffic of ``atomic_random_remote`` on ``Ways + 3`` shared lines, half of whose atomics
+       are workgroup atomics, while two remote units write and reduce the same lines. Workgroup
+       atomics and device no-return atomics add or xor random operands, so no atomic leaves its
+       words unchanged and each write message has one reading. At least one remote operation
+       must reach the L2 while a workgroup atomic is pending, and at least one in-place atomic
+       must have worked on a copy that lacked a remote operation.
+
+Both tests passed at seeds 1 to 6 on both builds, ``atomic_remote_wg`` in 5 to 10 s and
+``atomic_random_remote_wg`` in 14 to 31 s of run time on a shared machine. The counts below are
+the reference model's, over the six seeds of each build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Count
+     - ``atomic_remote_wg`` large
+     - ``atomic_remote_wg`` small
+     - ``atomic_random_remote_wg`` large
+     - ``atomic_random_remote_wg`` small
+   * - remote operations applied while a workgroup atomic of their bytes was pending
+     - 32 to 33
+     - 32 to 33
+     - 296 to 357
+     - 254 to 328
+   * - in-place atomics whose copy lacked a remote operation
+     - 68 to 69
+     - 68 to 69
+     - 43 to 59
+     - 21 to 34
+   * - in-place atomics whose copy held every remote operation ahead of them
+     - 0
+     - 0
+     - 29 to 48
+     - 10 to 19
+
+In each run of ``atomic_remote_wg``, the remote operation reached the L2 after the write-through
+in three or four of the six rounds that release the wave ahead of it, and before it in the others.
+A deliberate test fault, planted in a copy of the L2 model and never in the
+product, made every read within 40 cycles of a remote operation return the line without that
+operation. Both tests, as they were before the release rounds were added, then failed at seed 1
+on the small build, on the reference model's check of a load.
+
 Event counter wrap
 ------------------
 
