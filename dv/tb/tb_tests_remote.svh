@@ -10,8 +10,9 @@ task automatic wg_remote_op(line_addr_t l, byte_mask_t mask, bit reduce);
   else remote(l, mask, random_line());
 endtask
 
-// Workgroup atomics meet remote writes and adds on their words, one fresh line per round. The
-// first eight variants fill the line for the atomic's wave first, so the atomic runs in place.
+// Workgroup atomics meet remote writes and adds on their words, one fresh line per round. Every
+// variant but 6 first fills the line for the atomic's wave, so the atomic runs in place unless
+// the wave acquires again.
 //   0  remote operation applied, then the atomic
 //   1  remote operation applied, then the atomic of another wave that did not fill the line
 //   2  the atomic, then a remote operation 0 to 12 cycles after its handshake, or in half of
