@@ -2,6 +2,7 @@ module tb_ref_model
   import al1_pkg::*;
 #(
     parameter int unsigned Waves = 32,
+    parameter int unsigned EpochW = 12,
     parameter int unsigned AcqLatency = 4
 ) (
     input logic clk_i,
@@ -266,6 +267,42 @@ module tb_ref_model
   longint acq_completed;
   longint rel_completed;
 
+  // Line age, from the ports alone. Every read on the link is kept in link order with the first
+  // and the last legal load of its line that can have allocated its MSHR, and every legal acquire
+  // in front-side order. Advances are counted from these as a lower bound, so the count never
+  // wraps and never rests on the block's own epochs.
+  localparam longint RetireAge = longint'(1) << (EpochW - 2);
+  localparam int unsigned AgeReadsShown = 8;
+  localparam int unsigned AgeReadWindow = 32;
+
+  typedef struct packed {
+    longint seq;
+    longint t_acc;
+  } age_event_t;
+
+  typedef struct packed {
+    line_addr_t line;
+    link_tag_t  tag;
+    longint     t_sent;
+    longint     first;
+    longint     last;
+    logic       done;
+    logic       good;
+  } age_read_t;
+
+  typedef age_event_t age_event_q_t[$];
+  typedef int age_index_q_t[$];
+
+  age_event_q_t age_loads[line_addr_t];
+  longint age_first[line_addr_t];
+  age_read_t age_reads[$];
+  age_index_q_t age_line_reads[line_addr_t];
+  int age_read_of_tag[link_tag_t];
+  age_event_q_t age_acqs;
+  longint age_checked;
+  longint age_refused;
+  int unsigned age_refused_on[line_addr_t];
+
   // system release order: write tags per line in link order, and the tags each store still
   // waits on for its acknowledgement
   sys_rel_t sys_rel_wait[$];
@@ -328,6 +365,8 @@ module tb_ref_model
     remote_lane_ops_issued = 0;
     remote_lane_ops_applied = 0;
     remote_met_pending = 0;
+    age_checked = 0;
+    age_refused = 0;
     for (int w = 0; w < WaveSlots; w++) begin
       last_acq[w] = -1;
       rel_offered_at[w] = 0;
@@ -1389,6 +1428,12 @@ module tb_ref_model
     data_tag_open.delete();
     sys_rel_tag.delete();
     read_tag_line.delete();
+    age_loads.delete();
+    age_first.delete();
+    age_reads.delete();
+    age_line_reads.delete();
+    age_read_of_tag.delete();
+    age_acqs.delete();
     reset_cycle = cycle + 1;
     foreach (dead_after[s]) if (dead_after[s] > reset_cycle) dead_after[s] = reset_cycle;
     last_progress = cycle;
@@ -1516,6 +1561,157 @@ module tb_ref_model
     return bound;
   endfunction
 
+  // A read leaves on the link. Reads of one line leave in the order their loads reached the
+  // pipe, so its MSHR was allocated by a legal load of the line after the first load of the
+  // previous read, accepted before this cycle.
+  function automatic void age_read_sent(line_addr_t line, link_tag_t tag);
+    age_read_t read;
+    longint after = age_first.exists(line) ? age_first[line] : -1;
+    read = '{line: line, tag: tag, t_sent: cycle, first: -1, last: -1, done: 0, good: 0};
+    if (age_loads.exists(line)) begin
+      while (age_loads[line].size() != 0 && age_loads[line][0].seq <= after) begin
+        void'(age_loads[line].pop_front());
+      end
+      foreach (age_loads[line][i]) begin
+        if (age_loads[line][i].t_acc >= cycle) break;
+        if (read.first < 0) read.first = age_loads[line][i].seq;
+        read.last = age_loads[line][i].seq;
+      end
+    end
+    if (read.first < 0) begin
+      fail($sformatf("read of line %h tag %h with no load of the line that could have missed",
+                     line, tag));
+      return;
+    end
+    age_first[line] = read.first;
+    age_read_of_tag[tag] = age_reads.size();
+    age_line_reads[line].push_back(age_reads.size());
+    age_reads.push_back(read);
+  endfunction
+
+  function automatic void age_fill_done(link_tag_t tag, bit error);
+    if (!age_read_of_tag.exists(tag)) return;
+    age_reads[age_read_of_tag[tag]].done = 1;
+    age_reads[age_read_of_tag[tag]].good = !error;
+    age_read_of_tag.delete(tag);
+  endfunction
+
+  function automatic int age_acq_after(longint s);
+    int low = 0;
+    int high = age_acqs.size();
+    while (low < high) begin
+      int middle = (low + high) / 2;
+      if (age_acqs[middle].seq > s) high = middle;
+      else low = middle + 1;
+    end
+    return low;
+  endfunction
+
+  function automatic int age_read_sent_after(longint t);
+    int low = 0;
+    int high = age_reads.size();
+    while (low < high) begin
+      int middle = (low + high) / 2;
+      if (age_reads[middle].t_sent > t) high = middle;
+      else low = middle + 1;
+    end
+    return low;
+  endfunction
+
+  // Advances that certainly took place between a read allocated at or before request from and
+  // request upto, counted up to limit. The first legal acquire after the read advances, because
+  // the read is an allocation since the last advance. Each further acquire counted needs a read
+  // whose loads all lie between the acquire counted before and it.
+  function automatic longint age_advances(longint from, longint upto, longint limit);
+    longint count = 0;
+    longint bound = from;
+    while (count < limit) begin
+      int a = age_acq_after(bound);
+      longint next = upto;
+      int scanned = 0;
+      if (a >= age_acqs.size() || age_acqs[a].seq >= upto) break;
+      count++;
+      for (int k = age_read_sent_after(age_acqs[a].t_acc); k < age_reads.size(); k++) begin
+        if (age_reads[k].first > age_acqs[a].seq && age_reads[k].last < next) begin
+          next = age_reads[k].last;
+        end
+        if (++scanned == AgeReadWindow) break;
+      end
+      if (next >= upto) break;
+      bound = next;
+    end
+    return count;
+  endfunction
+
+  // A read can have answered a load when its fill arrived without error and it was allocated
+  // at or before the load, after the wave's last acquire and fewer than RetireAge advances
+  // before the load. A system-scope load is answered by its own read only.
+  function automatic bit age_answers(load_t ld, age_read_t read, output string why);
+    longint at = read.last < ld.seq ? read.last : ld.seq;
+    longint advances;
+    why = "";
+    if (!read.done || !read.good || read.first > ld.seq) begin
+      why = "no fill for it";
+      return 0;
+    end
+    if (ld.system) begin
+      if (read.last < ld.seq) why = "read before the system-scope load";
+      return read.last >= ld.seq;
+    end
+    if (at <= ld.acq_seq) begin
+      why = $sformatf("allocated before acquire seq %0d", ld.acq_seq);
+      return 0;
+    end
+    advances = age_advances(at, ld.seq, RetireAge);
+    if (advances >= RetireAge) begin
+      why = $sformatf("at least %0d advances old", advances);
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  // The newest read of the line that can answer the load must exist. An older filled read that
+  // could not is counted, so that a test can tell the check turned down a copy.
+  function automatic void check_line_age(load_t ld, logic [5:0] wave);
+    int count = age_line_reads.exists(ld.line) ? age_line_reads[ld.line].size() : 0;
+    string seen = "";
+    bit answered = 0;
+    age_checked++;
+    for (int i = count - 1; i >= 0; i--) begin
+      string why;
+      age_read_t read = age_reads[age_line_reads[ld.line][i]];
+      if (answered) begin
+        if (read.done && read.good && read.first <= ld.seq) begin
+          if (!age_answers(ld, read, why)) begin
+            age_refused++;
+            if (age_refused_on.exists(ld.line)) age_refused_on[ld.line]++;
+            else age_refused_on[ld.line] = 1;
+          end
+          break;
+        end
+      end else if (age_answers(ld, read, why)) begin
+        answered = 1;
+      end else if (count - i <= AgeReadsShown) begin
+        seen = {
+          seen,
+          $sformatf(
+              " read sent at %0d for loads %0d to %0d (%s);", read.t_sent, read.first, read.last, why
+          )
+        };
+      end
+    end
+    if (!answered) begin
+      fail($sformatf(
+           "load seq %0d wave %0d line %h accepted at %0d was answered with no read that may answer it:%s",
+           ld.seq,
+           wave,
+           ld.line,
+           ld.t_acc,
+           count == 0 ? " no read of the line" : seen
+           ));
+    end
+  endfunction
+
   function automatic void check_load_data(load_t ld, rsp_t r);
     longint t_a;
     bit near_dead = 0;
@@ -1605,7 +1801,10 @@ module tb_ref_model
           atomic: r.op == OP_ATOMIC
       };
       load_q[r.wave].push_back(ld);
-      if (!bad && r.op == OP_LOAD) loads_legal++;
+      if (!bad && r.op == OP_LOAD) begin
+        loads_legal++;
+        age_loads[r.line].push_back('{seq: seq, t_acc: cycle});
+      end
       if (!bad && !line_known.exists(r.line)) begin
         fail($sformatf("load of line %h that the testbench never initialised", r.line));
       end
@@ -1614,6 +1813,7 @@ module tb_ref_model
       acq_accept[seq] = cycle;
       if (!bad) begin
         last_acq[r.wave] = seq;
+        age_acqs.push_back('{seq: seq, t_acc: cycle});
         if (r.scope == SCOPE_SYS) sys_acq_legal++;
       end
     end else if (r.op == OP_RELEASE) begin
@@ -1715,6 +1915,7 @@ module tb_ref_model
     end else if (ld.atomic) begin
       check_atomic_data(ld, r);
     end else begin
+      check_line_age(ld, r.wave);
       check_load_data(ld, r);
     end
   endfunction
@@ -1856,7 +2057,10 @@ module tb_ref_model
     link_tag_t tag = assembly_tag;
     assembly_active = 0;
     data_tag_open.delete(tag);
-    if (!tag[LinkTagW-1]) return;
+    if (!tag[LinkTagW-1]) begin
+      age_fill_done(tag, error);
+      return;
+    end
     if (failed_on_tag.exists(tag)) begin
       atomic_owner.delete(tag);
       if (error) failed_write_acked(tag);
@@ -1949,7 +2153,10 @@ module tb_ref_model
           sys_rel_tag[link_req_i.tag] = 1;
           on_sys_rel_msg();
         end
-        LINK_READ: read_tag_line[link_req_i.tag] = link_req_i.line;
+        LINK_READ: begin
+          read_tag_line[link_req_i.tag] = link_req_i.line;
+          age_read_sent(link_req_i.line, link_req_i.tag);
+        end
         default: ;
       endcase
       case (link_req_i.kind)

@@ -177,6 +177,8 @@ task automatic finish_test();
   end
   $display("%0d requests, %0d load responses (%0d with error), %0d cycles", u_coal.accepted,
            u_ref.load_responses, u_ref.error_responses, u_ref.cycle);
+  $display("line age: %0d loads checked, %0d old copies turned down", u_ref.age_checked,
+           u_ref.age_refused);
   if (u_ref.fail_count != 0) $fatal(1, "TEST FAILED");
   $display("TEST PASSED");
   $finish;

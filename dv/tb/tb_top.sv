@@ -177,7 +177,8 @@ module tb_top
   );
 
   tb_ref_model #(
-      .Waves(Waves)
+      .Waves (Waves),
+      .EpochW(EpochW)
   ) u_ref (
       .clk_i(clk),
       .rst_ni(rst_n),
