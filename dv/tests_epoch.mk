@@ -1,20 +1,21 @@
 EPOCH_TESTS := remote_flag fill_before_acquire secondary_newer epoch_wrap dr5_sys_release \
-  dr7_release_pair dr11_acquire_miss dr12_release_burst sweep_slots epoch_random epoch_window
+  dr7_release_pair dr11_acquire_miss dr12_release_burst sweep_slots epoch_random epoch_window \
+  epoch_age
 
 # Extra testbench builds with swept parameters, one word each: name:design build:overrides:tests,
 # with commas between overrides and between tests. The short list runs in make test and covers
 # every swept value together with the two default builds; make sweep runs the full list.
 SWEEP_SHORT := \
-  wide_e4:large:-GWays=2,-GEpochW=4,-GWaves=64:dr11_acquire_miss,epoch_wrap,epoch_window \
+  wide_e4:large:-GWays=2,-GEpochW=4,-GWaves=64:dr11_acquire_miss,epoch_wrap,epoch_window,epoch_age \
   small_e16:small:-GEpochW=16,-GWays=16,-GMshrs=4,-GWaves=2:epoch_random,random_mix
 
 SWEEP_ALL := $(SWEEP_SHORT) \
-  small_e4:small:-GEpochW=4,-GWays=2,-GMshrs=4,-GWaves=2:epoch_random,random_mix,epoch_wrap \
+  small_e4:small:-GEpochW=4,-GWays=2,-GMshrs=4,-GWaves=2:epoch_random,random_mix,epoch_wrap,epoch_age \
   large_e16:large:-GEpochW=16,-GWays=16,-GMshrs=64,-GWaves=64:epoch_random,random_mix \
-  large_e6:large:-GEpochW=6,-GWays=16,-GMshrs=4,-GWaves=2:epoch_random,random_mix,epoch_wrap \
+  large_e6:large:-GEpochW=6,-GWays=16,-GMshrs=4,-GWaves=2:epoch_random,random_mix,epoch_wrap,epoch_age \
   small_e12:small:-GEpochW=12,-GWays=2,-GMshrs=64,-GWaves=64:epoch_random,random_mix \
-  wide_e4_default:large:-GWays=2,-GEpochW=4:dr11_acquire_miss,epoch_wrap,epoch_random \
-  small_e4_dr11:small:-GEpochW=4:dr11_acquire_miss,epoch_wrap,epoch_random
+  wide_e4_default:large:-GWays=2,-GEpochW=4:dr11_acquire_miss,epoch_wrap,epoch_random,epoch_age \
+  small_e4_dr11:small:-GEpochW=4:dr11_acquire_miss,epoch_wrap,epoch_random,epoch_age
 
 # A build picked on the command line (as the mutant runs do) runs without the extra builds.
 ifeq ($(origin BUILDS),command line)

@@ -454,6 +454,96 @@ task automatic test_epoch_window();
   figure("epoch_window_acquire_latency_max_cycles", real'(u_ref.acq_max_latency), 4.0, 1);
 endtask
 
+// Lines wait in sets that nothing else touches while the epoch counter wraps several times, and
+// each is then loaded once at a chosen age: at and past the retire threshold, at half the counter
+// range, and whole wraps past an age below the threshold, where a wrapped age reads as young.
+// Every step is a miss in an odd set and an acquire, so it advances the epoch once. The miss is
+// a load of a line that its wave loaded before its last acquire. Wave 0 never acquires, so only
+// the age limit keeps its loads off the old lines.
+typedef struct {
+  line_addr_t  line;
+  int unsigned wave;
+} epoch_probe_t;
+
+typedef epoch_probe_t epoch_probe_q_t[$];
+
+task automatic test_epoch_age();
+  int unsigned range = 1 << EpochW;
+  int unsigned retire = 1 << (EpochW - 2);
+  int unsigned wraps = EpochW > 8 ? 3 : 6;
+  int unsigned ages[$];
+  line_addr_t traffic[$];
+  epoch_probe_q_t by_age[int unsigned];
+  int unsigned probes = 0;
+  int unsigned wrapped = 0;
+  int unsigned steps = 0;
+  int unsigned turned_down = 0;
+  logic [ApbDataW-1:0] advances_start;
+  logic [ApbDataW-1:0] advances_end;
+
+  // ages, whole wraps first
+  for (int unsigned k = 1; k <= wraps; k++) begin
+    ages.push_back(k * range);
+    ages.push_back(k * range + 1);
+    ages.push_back(k * range + retire / 2);
+    ages.push_back(k * range + retire - 1);
+  end
+  ages.push_back(retire);
+  ages.push_back(retire + 1);
+  ages.push_back(range / 2);
+  ages.push_back(range - 1);
+
+  // every way of the even sets, loaded by wave 0
+  u_l2.set_fixed_latency(8);
+  for (int unsigned set = 0; set < Sets; set += 2) begin
+    for (int unsigned tag = 0; tag < Ways; tag++) begin
+      int unsigned age = ages[probes % ages.size()];
+      int unsigned wave = probes % 2 == 0 ? 0 : 1 + (probes / 2) % (Waves - 1);
+      by_age[age].push_back('{line: line_at(set, tag), wave: wave});
+      if (age > steps) steps = age;
+      probes++;
+      while (u_coal.queued() > 4) @(posedge clk);
+      void'(send_load(0, line_at(set, tag)));
+    end
+  end
+  wait_quiet();
+  apb_read(ApbCntAdvance, advances_start);
+
+  // a line comes back to the same wave, which has acquired since it loaded the line
+  for (int unsigned i = 0; i < (Waves - 1) * (Waves > 16 ? 1 : 32 / (Waves - 1)); i++) begin
+    traffic.push_back(fresh_in_set(2 * (i % (Sets / 2)) + 1));
+  end
+
+  u_l2.set_random_latency(2, 40);
+  for (int unsigned step = 1; step <= steps; step++) begin
+    int unsigned w = 1 + step % (Waves - 1);
+    while (u_coal.queued() > 4) @(posedge clk);
+    void'(send_load(w, traffic[step % traffic.size()]));
+    void'(send_acquire(w, scope_e'($urandom_range(2, 0))));
+    if (by_age.exists(step)) begin
+      foreach (by_age[step][i]) void'(send_load(by_age[step][i].wave, by_age[step][i].line));
+      if (step >= range && step % range < retire) wrapped += by_age[step].size();
+    end
+  end
+  wait_quiet();
+
+  apb_read(ApbCntAdvance, advances_end);
+  foreach (by_age[age]) begin
+    foreach (by_age[age][i]) if (u_ref.age_refused_on.exists(by_age[age][i].line)) turned_down++;
+  end
+  $display("%0d old lines loaded over %0d epoch advances at %0d-bit epochs, %0d of them at a wrapped age below %0d; the line age check turned down the old copy of %0d",
+           probes, advances_end - advances_start, EpochW, wrapped, retire, turned_down);
+  if (advances_end - advances_start != steps) begin
+    u_ref.fail($sformatf("%0d epoch advances for %0d acquires that each follow a miss",
+                         advances_end - advances_start, steps));
+  end
+  if (wrapped == 0) u_ref.fail("no old line was loaded at a wrapped age");
+  if (turned_down != probes) begin
+    u_ref.fail($sformatf("the line age check turned down the old copy of %0d of %0d old lines",
+                         turned_down, probes));
+  end
+endtask
+
 `TB_TEST("remote_flag", test_remote_flag())
 `TB_TEST("fill_before_acquire", epoch_fill_race(1))
 `TB_TEST("secondary_newer", epoch_fill_race(0))
@@ -465,3 +555,4 @@ endtask
 `TB_TEST("sweep_slots", test_sweep_slots())
 `TB_TEST("epoch_random", test_epoch_random())
 `TB_TEST("epoch_window", test_epoch_window())
+`TB_TEST("epoch_age", test_epoch_age())
