@@ -197,8 +197,9 @@ otherwise.
        ``LineEpochInWindow`` at C, a testbench monitor of the counter, every wave epoch, every open
        MSHR and every line read at C, and the formal proofs ``epoch_window`` and
        ``epoch_window_line``.
-     - ``epoch_window`` on the large, small and ``wide_e4`` builds. Not run on a copy with the
-       sweeper disabled.
+     - ``epoch_window`` on the large, small and ``wide_e4`` builds, and ``epoch_age``, whose loads
+       of lines at wrapped ages the reference model checks against a line age counted at the
+       ports. Not run on a copy with the sweeper disabled.
    * - RR-6
      - The top-level over-credit test could not create its condition, because the L2 model never
        sent beyond the credits it was granted.

@@ -274,3 +274,6 @@ at most one, and that every wave epoch, every open MSHR and every valid way read
 than half the counter range. The test ``epoch_window`` fills every way of every set, then runs
 acquires with misses and random probes of the resident lines, first with the pipe idle between
 steps and then busy. It also runs on the sweep build ``wide_e4`` (256 sets at 4-bit epochs).
+Neither sees a line whose age has wrapped while its set was not looked up. The reference model
+counts line age at the ports instead, without wrapping, and the test ``epoch_age`` loads lines at
+such ages (test plan, section Line age).

@@ -770,6 +770,103 @@ returning atomic completing with the error flag before the L2 model had performe
 In ``make mutants`` at seed 1, a check of the reference model killed each of the four rows in the
 test that the row names.
 
+Line age
+--------
+
+The epoch monitor and the assertion ``LineEpochInWindow`` read a line's epoch only when its set is
+looked up, and a line whose age has wrapped past the counter range reads as young there. The
+reference model therefore keeps its own record of line age, taken from the ports alone and held
+in 64 bits, so that it never wraps. It reads no signal inside the block, and it needs none,
+because the rule below holds for every load whether it hit, merged or missed.
+
+Every read on the link request channel is kept with the first and the last legal load of its line
+that can have allocated its MSHR. Reads of one line leave in the order in which their loads passed
+stage C. Of the loads of the line accepted before the read was sent, the first is therefore the
+earliest after the first load of the line's previous read, and the last is the latest. A
+read for which no such load exists fails the test. The read is filled when its data response
+completes without the error flag. Every legal acquire is kept in front-side order.
+
+Epoch advances are counted between two places in the front-side order as a lower bound. The first
+legal acquire after a read advances the epoch, because the read is an allocation since the last
+advance. A later acquire is counted when some read has all its candidate loads between that
+acquire and the acquire counted before it. Only the 32 reads sent first after an acquire are
+searched for that read.
+
+A legal load of device or workgroup scope that returns without the error flag must have a read of
+its line that was filled before the response, that its first load places at or before the load,
+that its last load places after the last legal acquire of the load's wave, and that lies fewer
+than ``T = 2^(EpochW-2)`` counted advances before the load. A system-scope load must have a read
+that it can have allocated itself. The rule follows from the design. A line takes the issue
+epoch of the MSHR that filled it, an acquire leaves every MSHR allocated before it older than the
+wave's new epoch, a merge needs an MSHR not older than the wave's epoch, and a line or an open MSHR
+of age ``T`` is retired or closed (microarchitecture reference, sections Hits, misses and fills,
+and Epochs, acquire, clamp and sweeper). When a load passes, the next older filled read of its
+line that fails the rule is counted as an old copy turned down.
+
+The check cannot see the following.
+
+* A read sent after a later load of its line was accepted may belong to either load, and the
+  check gives it to the later one. A load right behind an acquire that merged into a miss of the
+  same line from before the acquire is therefore caught by this check only when the read was sent
+  before that load was accepted. The value check catches it when the line changed in between.
+* Advances that no read places with certainty are not counted, so a line can be older than the
+  count. The count can therefore miss a line a few advances past ``T`` when the reads between the
+  acquires queued behind other messages, but it never makes a young line look old.
+* Returning atomics are not checked. A workgroup atomic performed in place on a resident line
+  reads the line's age as a load does, but the ports do not tell it from one performed by the
+  L2.
+
+The test ``epoch_age`` aims the check at wrapped ages. It loads every way of the even sets, then
+runs steps of a load and an acquire of one wave until the epoch has wrapped three times (six times
+at 8 bits or fewer) and gone ``T - 1`` advances further. The load of a step is to a line in an odd
+set that the same wave loaded before its last acquire, so it misses and the acquire advances the
+epoch exactly once. Each old line is loaded again once, after its own number of advances. The
+ages are ``T``, ``T + 1``, half the counter range, the counter range less one, and each whole
+number of wraps plus 0, 1, ``T/2`` and ``T - 1``, where a wrapped age reads as young. Half the
+old lines are loaded again by wave 0, which never acquires, so only the age limit keeps them from
+hitting, and the other half by waves that acquire. The test fails when ``CNT_ADVANCE`` did not
+rise by exactly the number of steps, when no old line was loaded at a wrapped age, and when the
+check did not turn down the old copy of every old line. It runs on the large and small builds
+and on ``wide_e4`` in ``make test``, and on the other 4-bit and 6-bit sweep builds in
+``make sweep``.
+
+``epoch_age`` passed at seeds 1 to 3 on the large build, 1 to 4 on the small build and 1 to 4 on
+``wide_e4``, with the same counts at every seed. The other sweep builds were not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 16 14 26
+
+   * - Build
+     - Old lines
+     - Advances
+     - Wrapped ages below ``T``
+     - Old copies turned down
+     - Cycles at seed 1, run time
+   * - large
+     - 256
+     - 13,311
+     - 192
+     - 256
+     - 41,921, 48 to 60 s
+   * - small
+     - 64
+     - 399
+     - 56
+     - 64
+     - 2,878, 3 s
+   * - ``wide_e4``
+     - 256
+     - 99
+     - 220
+     - 256
+     - 14,114, 9 s
+
+Every test of the default lists passed under the check at seed 1 on both builds. On the small
+build the check passed 69,354 loads. On the large build the tests other than the epoch tests and
+``corner_epoch_forward`` ran with a version of the check that kept only the 16 newest reads of
+each line, which passes no load that the present check fails.
+
 Event counter wrap
 ------------------
 
