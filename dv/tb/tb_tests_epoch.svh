@@ -456,10 +456,11 @@ endtask
 
 // Lines wait in sets that nothing else touches while the epoch counter wraps several times, and
 // each is then loaded once at a chosen age: at and past the retire threshold, at half the counter
-// range, and whole wraps past an age below the threshold, where a wrapped age reads as young.
-// Every step is a miss in an odd set and an acquire, so it advances the epoch once. The miss is
-// a load of a line that its wave loaded before its last acquire. Wave 0 never acquires, so only
-// the age limit keeps its loads off the old lines.
+// range, and whole wraps past an age below the threshold, where a wrapped age reads as young. A
+// few are loaded again by wave 0 just below the threshold, where they may still hit. Every step
+// is a miss in an odd set and an acquire, so it advances the epoch once. The miss is a load of a
+// line that its wave loaded before its last acquire. Wave 0 never acquires, so only the age limit
+// keeps its loads off the old lines.
 typedef struct {
   line_addr_t  line;
   int unsigned wave;
@@ -478,6 +479,8 @@ task automatic test_epoch_age();
   int unsigned wrapped = 0;
   int unsigned steps = 0;
   int unsigned turned_down = 0;
+  int unsigned young = 0;
+  int unsigned young_hits = 0;
   logic [ApbDataW-1:0] advances_start;
   logic [ApbDataW-1:0] advances_end;
 
@@ -492,13 +495,15 @@ task automatic test_epoch_age();
   ages.push_back(retire + 1);
   ages.push_back(range / 2);
   ages.push_back(range - 1);
+  ages.push_back(retire / 2);
+  ages.push_back(retire - 1);
 
   // every way of the even sets, loaded by wave 0
   u_l2.set_fixed_latency(8);
   for (int unsigned set = 0; set < Sets; set += 2) begin
     for (int unsigned tag = 0; tag < Ways; tag++) begin
       int unsigned age = ages[probes % ages.size()];
-      int unsigned wave = probes % 2 == 0 ? 0 : 1 + (probes / 2) % (Waves - 1);
+      int unsigned wave = (age < retire || probes % 2 == 0) ? 0 : 1 + (probes / 2) % (Waves - 1);
       by_age[age].push_back('{line: line_at(set, tag), wave: wave});
       if (age > steps) steps = age;
       probes++;
@@ -529,18 +534,28 @@ task automatic test_epoch_age();
 
   apb_read(ApbCntAdvance, advances_end);
   foreach (by_age[age]) begin
-    foreach (by_age[age][i]) if (u_ref.age_refused_on.exists(by_age[age][i].line)) turned_down++;
+    foreach (by_age[age][i]) begin
+      line_addr_t line = by_age[age][i].line;
+      if (age < retire) begin
+        young++;
+        if (u_ref.age_line_reads[line].size() == 1) young_hits++;
+      end else if (u_ref.age_refused_on.exists(line)) begin
+        turned_down++;
+      end
+    end
   end
   $display("%0d old lines loaded over %0d epoch advances at %0d-bit epochs, %0d of them at a wrapped age below %0d; the line age check turned down the old copy of %0d",
-           probes, advances_end - advances_start, EpochW, wrapped, retire, turned_down);
+           probes - young, advances_end - advances_start, EpochW, wrapped, retire, turned_down);
+  $display("%0d lines younger than %0d loaded again by wave 0, %0d of them hit", young, retire,
+           young_hits);
   if (advances_end - advances_start != steps) begin
     u_ref.fail($sformatf("%0d epoch advances for %0d acquires that each follow a miss",
                          advances_end - advances_start, steps));
   end
   if (wrapped == 0) u_ref.fail("no old line was loaded at a wrapped age");
-  if (turned_down != probes) begin
+  if (turned_down != probes - young) begin
     u_ref.fail($sformatf("the line age check turned down the old copy of %0d of %0d old lines",
-                         turned_down, probes));
+                         turned_down, probes - young));
   end
 endtask
 
