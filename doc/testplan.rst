@@ -824,48 +824,72 @@ epoch exactly once. Each old line is loaded again once, after its own number of 
 ages are ``T``, ``T + 1``, half the counter range, the counter range less one, and each whole
 number of wraps plus 0, 1, ``T/2`` and ``T - 1``, where a wrapped age reads as young. Half the
 old lines are loaded again by wave 0, which never acquires, so only the age limit keeps them from
-hitting, and the other half by waves that acquire. The test fails when ``CNT_ADVANCE`` did not
+hitting, and the other half by waves that acquire. Some lines are loaded again by wave 0 at ages
+``T/2`` and ``T - 1``, where they may still hit, and the test prints how many did. The test fails when ``CNT_ADVANCE`` did not
 rise by exactly the number of steps, when no old line was loaded at a wrapped age, and when the
 check did not turn down the old copy of every old line. It runs on the large and small builds
 and on ``wide_e4`` in ``make test``, and on the other 4-bit and 6-bit sweep builds in
 ``make sweep``.
 
-``epoch_age`` passed at seeds 1 to 3 on the large build, 1 to 4 on the small build and 1 to 4 on
-``wide_e4``, with the same counts at every seed. The other sweep builds were not run.
+``epoch_age`` passed at seeds 1 to 3 on the large build and 1 to 4 on the small build and on
+``wide_e4``, with the same counts at every seed. These runs were built without coverage. The other
+sweep builds were not run. Every load again just below ``T`` hit, so the check accepted hits at
+age ``T - 1``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 14 14 16 14 26
+   :widths: 14 12 12 16 14 12 20
 
    * - Build
      - Old lines
      - Advances
-     - Wrapped ages below ``T``
+     - Old lines at a wrapped age below ``T``
      - Old copies turned down
+     - Loads just below ``T``, hits
      - Cycles at seed 1, run time
    * - large
-     - 256
+     - 228
      - 13,311
-     - 192
-     - 256
-     - 41,921, 48 to 60 s
+     - 172
+     - 228
+     - 28, 28
+     - 41,896, 44 to 97 s
    * - small
-     - 64
+     - 60
      - 399
-     - 56
-     - 64
-     - 2,878, 3 s
+     - 52
+     - 60
+     - 4, 4
+     - 2,877, 2 s
    * - ``wide_e4``
-     - 256
+     - 240
      - 99
-     - 220
-     - 256
-     - 14,114, 9 s
+     - 208
+     - 240
+     - 16, 16
+     - 14,110, 10 s
 
-Every test of the default lists passed under the check at seed 1 on both builds. On the small
-build the check passed 69,354 loads. On the large build the tests other than the epoch tests and
+Every test of the default lists passed under the check at seed 1 on both builds, with coverage,
+and on the small build the check passed 69,354 loads. Those runs used ``epoch_age`` without the
+loads just below ``T``. On the large build the tests other than the epoch tests and
 ``corner_epoch_forward`` ran with a version of the check that kept only the 16 newest reads of
 each line, which passes no load that the present check fails.
+
+Each of these changes, made to the check in a copy of the reference model, made ``epoch_age`` fail
+at seed 1 on the small build, on the load of wave 0 that hit a line eight advances old. The block
+itself was not changed, so no fault of the sweeper or of the retire compare was planted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Change to the check
+     - Outcome
+   * - the age limit is ``T/2`` instead of ``T``
+     - fails, while ``epoch_window`` and ``random_mix`` pass, because the check counted none of
+       their loads on a line ``T/2`` or more advances old
+   * - the acquire rule takes the last legal acquire of any wave
+     - fails, and so do ``epoch_window`` and ``random_mix``
 
 Event counter wrap
 ------------------
