@@ -2,8 +2,8 @@ Sign-off results
 ================
 
 Version 1.0 is not signed off. The large build meets 2,222 ps in ``make synth`` before placement,
-with at least 222 ps on every path between units, and ``make pnr`` has taken one unit, the register
-block, to sign-off on its present RTL. The use-case figures that
+with at least 222 ps on every path between units, and ``make pnr`` has taken two units, the register
+block and the epoch manager, to sign-off on their present RTL. The use-case figures that
 ``make test`` measures are listed in the README with the test that measures each. Every figure
 below was printed by the make target named with it, at seed 1 where a seed applies. A run that a
 later run of the same target and parameters replaced has no row.
@@ -335,8 +335,7 @@ smallest swept sizes that bring it under.
      - 3,915 (``make pnr PNR_STOP=synth``)
      -
      - 140 ps, routed tree
-     - routed at 118 ps before the acquire epoch was read at T, and failed the tree check. Not
-       laid out since
+     - meets sign-off (see Routed runs)
    * - ``al1_mshr``
      - large build
      - 31,860 (``make synth``)
@@ -445,13 +444,13 @@ leave out fill and tap cells. Every run routed every net with no router DRC viol
        which hold repair before routing had met
    * - ``al1_epoch_mgr``
      - large build
-     - 118 ps
-     - 4,884
-     - 600.0 um2
-     - +614.2 / +33.9 ps
-     - +1,015.4 / +46.3 ps
-     - 140.8 to 165.2 ps
-     - fails, tree more than 10% longer than the figure
+     - 140 ps
+     - 4,230
+     - 551.2 um2
+     - +712.1 / +35.3 ps
+     - +1,153.9 / +33.2 ps
+     - 140.2 to 163.1 ps
+     - meets sign-off
    * - ``al1_mshr``
      - ``Mshrs 16 Waves 8 EpochW 6`` (small build)
      - ideal clock
@@ -525,8 +524,8 @@ build's sizes.
      - all known (21)
      - passed
    * - ``al1_epoch_mgr``
-     - an earlier run
-     - all known (9)
+     - 140 ps run
+     - all known (8)
      - passed
    * - ``al1_mshr``
      - an earlier run
@@ -563,10 +562,12 @@ build's sizes.
      - not run
      - not run
 
-The epoch manager, the data banks and the L2 link have changed since the runs whose netlists are
-checked above, and the atomic unit was divided into its parts, so their rows do not speak for the
-present RTL. The RTL of the register block, the tag pipe, the MSHR file and the return path has not
-changed since.
+The data banks and the L2 link have changed since the runs whose netlists are checked above, and
+the atomic unit was divided into its parts, so their rows do not speak for the present RTL. The
+RTL of the register block, the epoch manager, the tag pipe, the MSHR file and the return path has
+not changed since. The epoch manager's carried acquire epoch is a payload output, because it is
+read from the wave table at the T stage's wave, which the check leaves unknown. The testbench's
+reads of signals inside the units are left out of a gate-level build, which keeps none of them.
 
 Mutants
 -------
