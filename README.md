@@ -115,7 +115,7 @@ Each figure was printed by `make test` at seed 1, by the test named with it.
 | --- | --- |
 | `make test` | 183 tests, all passed |
 | `make coverage` | lines 99.65%, branches 99.16%, 89 of 89 cover points (goals 90%, 90%, every one) |
-| `make formal` | eight proofs pass, two of them bounded (`epoch_window_line` at depth 32, `epoch_release` at 20) |
+| `make formal` | nine proofs pass, three of them bounded (`epoch_window_line` at depth 32, `epoch_release` at 18, `epoch_release_four_places` at 20) |
 | `make mutants` | 26 of the 30 drawn faults killed, 2 proved equivalent with eqy, 2 waived, and the 4 planted faults killed |
 | `make model` | the six runs of its last full run and the 3-bit epoch run added since found no error |
 | `make sweep` | not run on the present RTL (every test passed in its last run) |
@@ -142,8 +142,9 @@ The sign-off results (`doc/signoff.rst`) give each run with its parameters and w
   returning atomic `LINK_ACK`, and whether a returning atomic with an empty mask answered with the
   error flag owes its wave an error (the reference model assumes so). An atomic performed before
   its response was cut off stays in the L2's memory.
-- A response beat in the very cycle that its tag's request is on the request channel answers that
-  request. No test sends such a beat, and no test sends an early beat with a read tag.
+- No test acknowledges a write or reduction in the cycle of its request, which an L2 that keeps the
+  protocol can do only with the error flag, and no test sends such an error acknowledgement,
+  because the reference model needs a failed write reported before its acknowledgement.
 - `corner_err_pairs` cannot place `LINK_CREDIT` one edge before `LINK_DATA` or `LINK_ACK`, or one
   edge after `LINK_ACK`, `LINK_TAG` or `LINK_BEAT` (and on the small build one edge before
   `LINK_TAG` or `LINK_BEAT`), because that needs the block to return a credit in an exact edge.
@@ -152,15 +153,20 @@ The sign-off results (`doc/signoff.rst`) give each run with its parameters and w
   beyond the credits are checked only by `tb_al1_rsp_buf` and the top-level link tests.
 - Event counter wrap is tested only by `tb_al1_regs`, because a wrap takes at least 2^27 cycles
   and the counters cannot be written. The `sweep_slots` figure is read from the block's `CNT_SWEEP`.
-- The reference model cannot order a remote operation against a pending workgroup atomic, so the
-  tests keep remote units off the lines that workgroup atomics use.
-- `ReleaseWithinBound` restarts a wave's count on each store or release of the wave, so a release
-  whose wave keeps writing is checked only once the writes stop.
-- `epoch_release` proves its 9-cycle bound only with the release lane always ready, a deferred flip
-  admitted at once and no system releases. The general 10-cycle bound was proved only on a copy of
-  the harness, outside `make formal`.
-- The line-epoch check at stage C and the testbench monitor see a line only when it is read, and
-  a wrapped age reads as young, so only the bounded proof `epoch_window_line` tracks its true age.
+- The reference model lets every byte of a load and every in-place workgroup atomic take its line
+  copy on its own, so it accepts more than one copy per fill would give. It fails a test when the
+  open workgroup atomics of one line have more than 4,096 combined choices. No test puts a write
+  error, remote operations and workgroup atomics on one line.
+- The specification does not settle whether an in-place workgroup atomic may overwrite a remote
+  reduction's effect on its words, as the atomic unit reference's in-place path says, against the
+  rule that no lane operation is lost. The reference model follows the in-place path.
+- A deferred release also waits for the stores that its wave issues after it and before the
+  deferred flip, so its completion is bounded by their acknowledgements, not only by the writes
+  issued before it. No figure of the requirements is missed.
+- The release completion bound is proved only to depth 18 with two queue places and 20 with four.
+- The reference model's line-age check counts epoch advances from the ports as a lower bound,
+  gives a read that leaves after a later load of its line to that later load, and does not check
+  returning atomics.
 - Mutants M017 and M028 are waived by reasoning from the code, not by proof.
 - `.ci/run` took 1,866 s on a machine that a synthesis run shared, over the half hour aimed at.
 - `make sweep` has not been run on the present RTL.
