@@ -13,10 +13,9 @@ Continuous integration
 
 ``.ci/run`` runs ``make lint test coverage elab formal mutants`` one target at a time and prints
 the time of each. The times below come from one run on a clean clone with an empty home folder, on
-an 8-core machine that a synthesis run shared, 1,866 s for the six targets together. In that run
-``make coverage`` stopped on the atomic unit's top module, which only connects its parts and so has
-no line or branch to measure. The coverage script now asks for points only from files with logic,
-and ``make coverage`` then passed on the data of the same run.
+an 8-core machine with 23 GiB of memory that two layout runs and a parameter sweep shared, with
+more than 20 GB of swap in use at times. The six targets took 3,734 s together, over the half hour
+aimed at. Most of the time went to building testbenches while the machine was swapping.
 
 .. list-table::
    :header-rows: 1
@@ -26,22 +25,22 @@ and ``make coverage`` then passed on the data of the same run.
      - Time
      - Result in that run
    * - ``make lint``
-     - 13 s
+     - 14 s
      - passed
    * - ``make test``
-     - 1,145 s
-     - 183 tests, all passed
+     - 2,406 s
+     - 194 tests, all passed
    * - ``make coverage``
-     - 9 s
-     - goals met after the script change above (see Coverage)
+     - 14 s
+     - goals met (see Coverage)
    * - ``make elab``
-     - 15 s
+     - 22 s
      - passed
    * - ``make formal``
-     - 116 s
-     - eight proofs passed (see Formal proofs)
+     - 216 s
+     - nine proofs passed (see Formal proofs)
    * - ``make mutants``
-     - 568 s
+     - 1,062 s
      - passed (see Mutants)
 
 The targets outside CI took the following times.
@@ -696,19 +695,19 @@ in which every test passed. ``dv/coverage_waivers.txt`` is empty.
      - Total
      - Goal
    * - Lines of ``rtl/``
-     - 1,970
-     - 1,977 (99.65%)
+     - 1,991
+     - 1,998 (99.65%)
      - 90%
    * - Branches of ``rtl/``
-     - 708
-     - 714 (99.16%)
+     - 719
+     - 726 (99.04%)
      - 90%
    * - Cover points of the test plan
      - 89
      - 89
      - every one
 
-The cover point ``cov_dr4_wc_data_pending`` of design review DR-4 was hit 91 times in that run.
+The cover point ``cov_dr4_wc_data_pending`` of design review DR-4 was hit 94 times in that run.
 
 Formal proofs
 -------------
