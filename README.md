@@ -113,8 +113,8 @@ Each figure was printed by `make test` at seed 1, by the test named with it.
 
 | Target | State of the design |
 | --- | --- |
-| `make test` | 183 tests, all passed |
-| `make coverage` | lines 99.65%, branches 99.16%, 89 of 89 cover points (goals 90%, 90%, every one) |
+| `make test` | 194 tests, all passed |
+| `make coverage` | lines 99.65%, branches 99.04%, 89 of 89 cover points (goals 90%, 90%, every one) |
 | `make formal` | nine proofs pass, three of them bounded (`epoch_window_line` at depth 32, `epoch_release` at 18, `epoch_release_four_places` at 20) |
 | `make mutants` | 26 of the 30 drawn faults killed, 2 proved equivalent with eqy, 2 waived, and the 4 planted faults killed |
 | `make model` | the six runs of its last full run and the 3-bit epoch run added since found no error |
@@ -168,7 +168,8 @@ The sign-off results (`doc/signoff.rst`) give each run with its parameters and w
   gives a read that leaves after a later load of its line to that later load, and does not check
   returning atomics.
 - Mutants M017 and M028 are waived by reasoning from the code, not by proof.
-- `.ci/run` took 1,866 s on a machine that a synthesis run shared, over the half hour aimed at.
+- `.ci/run` took 3,734 s on a machine that two layout runs and a parameter sweep shared, over the
+  half hour aimed at.
 - `make sweep` has not been run on the present RTL.
 - The bit-level loop search of `make elab` needs more than 20 GB and was dropped, so combinational
   loops are found only by Yosys's `check` and Verilator's lint.
