@@ -288,6 +288,10 @@ its routed tree. The factor is the ratio by which the tag pipe's routed tree cam
 its unrepaired one. Before placement the virtual clock is ideal, like the core clock. Hold repair
 before routing aims at 20 ps of slack.
 
+Units place with a 2 um macro halo at 40% utilization and 0.60 placement density. The return path
+and the store path, which read a line across sixteen or more register files whose signal pins sit
+on one edge, take a 10 um horizontal and 4 um vertical halo at 30% utilization and 0.50 density.
+
 A layout run fails when
 
 * the unit has no figure in the SDC,
@@ -328,7 +332,7 @@ smallest swept sizes that bring it under.
      - 16,795 (``make synth``)
      -
      - 245 ps
-     - routed, fails fast-corner hold (see Routed runs)
+     - meets sign-off (see Routed runs)
    * - ``al1_epoch_mgr``
      - large build
      - 3,915 (``make pnr PNR_STOP=synth``)
@@ -346,7 +350,7 @@ smallest swept sizes that bring it under.
      - 32,418, 17 macros
      - 379.2 to 469.3 ps, 264.9 to 360.4 ps
      - 300 ps
-     - stopped in detailed routing (see Stopped runs)
+     - stopped in detailed routing on two floorplans (see Stopped runs)
    * - ``al1_data_banks``
      - ``Banks 2``
      - 34,182, 8 macros (48,072 at the large build in ``make synth``)
@@ -434,13 +438,12 @@ leave out fill and tap cells. Every run routed every net with no router DRC viol
    * - ``al1_tag_pipe``
      - large build
      - 245 ps
-     - 21,777, 8 macros
-     - 5,007.0 um2
-     - +61.9 / +45.1 ps
-     - +768.3 / -0.4 ps (1 endpoint)
-     - 239.7 to 297.2 ps
-     - fails fast-corner hold on one path, from a register to a register-file write address,
-       which hold repair before routing had met
+     - 21,456, 8 macros
+     - 4,968.3 um2
+     - +35.6 / +45.7 ps
+     - +738.2 / +14.8 ps
+     - 265.6 to 326.3 ps
+     - meets sign-off
    * - ``al1_epoch_mgr``
      - large build
      - 140 ps
@@ -463,8 +466,13 @@ leave out fill and tap cells. Every run routed every net with no router DRC viol
 The scaled figure of 0.79 does not hold for the smallest units, whose trees barely change in
 repair, so the epoch manager and the register block take the figures of their routed trees. The
 tag pipe's figure is 245 ps because its run at 310 ps, the figure of its unrepaired tree, routed
-to a tree of 245.1 to 302.1 ps and failed fast-corner hold by 36.5 ps on 1,604 outputs. The 20 ps
-hold margin was added after the tag pipe's 245 ps run and has not been run on the tag pipe.
+to a tree of 245.1 to 302.1 ps and failed fast-corner hold by 36.5 ps on 1,604 outputs. Its next
+run at 245 ps, before the 20 ps hold margin, failed fast-corner hold by 0.4 ps on one path from a
+register to a register-file write address, which hold repair before routing had met. The run in
+the table is the third, with the hold margin and a clock tree built without dummy loads. With
+dummy loads, the clock tree placed one in a pocket closed by three register-file macros and their
+halos, more than 100 rows from a free site, and detailed placement after the clock tree failed.
+Its routed tree starts 8.4% after the figure.
 
 Stopped runs
 ~~~~~~~~~~~~
@@ -480,12 +488,22 @@ Stopped runs
    * - ``al1_ret_path``
      - large build
      - 300 ps
-     - Stopped in detailed routing to free memory, after 1 hour 40 minutes with the router at up
-       to 15.9 GB. Hold repair after the clock tree inserted 4,214 buffers on 2,226 endpoints.
-       After global routing, repair found no setup or hold violation at the slow corner, with
-       +360.6 ps of setup slack. Detailed routing left 14,055 violations after its first pass and
-       5,215 at 90% of its second. The repaired tree ran from 267.8 to 358.9 ps, so the shortest
-       arrival was 10.7% below the figure.
+     - With a 10 um horizontal and 4 um vertical macro halo, 30% utilization and 0.50 placement
+       density (the present configuration), on a core of 31,199.6 um2. Hold repair after the
+       clock tree inserted 3,496 buffers on 2,134 endpoints, and repair after global routing found
+       no setup or hold violation. The router was killed for memory once at 40% of its first
+       pass (2,622 violations), and the rerun from global routing was stopped after 1 hour 2
+       minutes at 90% of its first pass with 7,099 violations, while the machine was swapping.
+   * - ``al1_ret_path``
+     - large build, earlier floorplan
+     - 300 ps
+     - With a 2 um macro halo, 40% utilization and 0.60 placement density. Stopped in detailed
+       routing to free memory, after 1 hour 40 minutes with the router at up to 15.9 GB. Hold
+       repair after the clock tree inserted 4,214 buffers on 2,226 endpoints. After global
+       routing, repair found no setup or hold violation at the slow corner, with +360.6 ps of
+       setup slack. Detailed routing left 14,055 violations after its first pass and 5,215 at 90%
+       of its second. The repaired tree ran from 267.8 to 358.9 ps, so the shortest arrival was
+       10.7% below the figure.
    * - ``al1_data_banks``
      - ``Banks 2``
      - 324 ps
