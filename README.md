@@ -8,7 +8,7 @@ miss was issued, a wave keeps the epoch of its last acquire, and a lookup hits o
 older than the wave's epoch, so an acquire costs a few cycles whatever the cache size.
 
 The design is version 1.0 (`ID` reads 0x414C3110), which is not yet released, because the layout
-flow has taken only the register block to sign-off (see Known issues).
+flow has taken only three units to sign-off (see Known issues).
 
 ```
   coalescer                                                        APB
@@ -118,23 +118,25 @@ Each figure was printed by `make test` at seed 1, by the test named with it.
 | `make formal` | nine proofs pass, three of them bounded (`epoch_window_line` at depth 32, `epoch_release` at 18, `epoch_release_four_places` at 20) |
 | `make mutants` | 26 of the 30 drawn faults killed, 2 proved equivalent with eqy, 2 waived, and the 4 planted faults killed |
 | `make model` | the six runs of its last full run and the 3-bit epoch run added since found no error |
-| `make sweep` | not run on the present RTL (every test passed in its last run) |
+| `make sweep` | 21 tests on the eight builds, all passed at seed 1, on the present design logic with the testbench and release check before the last changes (see the sign-off reference) |
 | `make synth` | large build meets 2,222 ps before placement with +242.2 ps, and every pair of units has at least 222 ps |
-| `make pnr` | unit by unit, the atomic unit in four parts (see the sign-off reference); the register block meets sign-off, the L2 link met it before its last changes, no other unit has |
-| `make gates-reset`, `make gates` | every checked output known after reset on the netlists of nine units and parts, `smoke` passed on three |
+| `make pnr` | unit by unit, the atomic unit in four parts (see the sign-off reference); the register block, the epoch manager and the tag pipe meet sign-off, the L2 link met it before its last changes, no other unit has |
+| `make gates-reset`, `make gates` | every checked output known after reset on the netlists of nine units and parts, `smoke` passed on three (register block, epoch manager, tag pipe) |
 
 The sign-off results (`doc/signoff.rst`) give each run with its parameters and what was not run.
 
 ## Known issues
 
-- Not released, because only the register block meets sign-off in layout. The L2 link met it
-  before its last RTL changes. The tag pipe fails fast-corner hold by 0.4 ps on one path after two
-  runs. The epoch manager, data banks and store path changed after their last runs, the return
-  path's run was stopped in detailed routing, and the MSHR file and the atomic unit's four parts
-  have no run with the present SDC.
-- `make gates` passed `smoke` only with the netlists of the register block, the tag pipe and an
-  earlier epoch manager. `make gates-reset` cannot check the lane ALU and the combining entry
-  data, which have no reset state or control output.
+- Not released, because only the register block, the epoch manager and the tag pipe meet
+  sign-off in layout. The L2 link met it before its last RTL changes. The data banks and store
+  path changed after their last runs, and the MSHR file and the atomic unit's four parts have no
+  run with the present SDC. The return path's detailed routing was stopped on both floorplans
+  tried, with 7,099 violations at 90% of its first pass on the wider one.
+- The combining accumulate stage has 5,674 ports, more than the pin positions on the edge of its
+  die at 40% utilization (3,604), so its `make pnr PNR_STOP=cts` stops at pin placement.
+- `make gates` passed `smoke` only with the netlists of the register block, the tag pipe and the
+  epoch manager. `make gates-reset` cannot check the lane ALU and the combining entry data, which
+  have no reset state or control output.
 - The tests accept any outcome that the interface specification and register reference leave open:
   the record of two front-side causes in one request or of two errors in one cycle, whether each
   beat of an error data response reports `LINK_DATA` again, whether a cut-off response also sets
@@ -170,6 +172,8 @@ The sign-off results (`doc/signoff.rst`) give each run with its parameters and w
 - Mutants M017 and M028 are waived by reasoning from the code, not by proof.
 - `.ci/run` took 3,734 s on a machine that two layout runs and a parameter sweep shared, over the
   half hour aimed at.
-- `make sweep` has not been run on the present RTL.
+- `make sweep` has not been run since the reference model's line-age check and remote ordering and
+  the per-release completion check were added, and `epoch_age` was added to four of its entries.
+  Its tests send no atomics.
 - The bit-level loop search of `make elab` needs more than 20 GB and was dropped, so combinational
   loops are found only by Yosys's `check` and Verilator's lint.
