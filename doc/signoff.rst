@@ -537,7 +537,7 @@ build's sizes.
      - all known (5)
      - passed
    * - ``al1_tag_pipe``
-     - 245 ps run
+     - 245 ps run with the hold margin
      - all known (21)
      - passed
    * - ``al1_epoch_mgr``
