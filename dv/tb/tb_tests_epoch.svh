@@ -197,8 +197,15 @@ endtask
 
 // wraparound under continuous acquires: a tagged miss and an acquire per step, with probe lines
 // that stale waves and remote writes keep changing
-task automatic test_epoch_wrap();
+//
+// With full set the run lasts two and a half turns of the counter at any width. The last wave then
+// leaves the acquire rotation and acquires once per half range, so it is clamped between acquires
+// while it keeps loading probes.
+task automatic test_epoch_wrap(bit full = 1'b0);
   int unsigned steps = EpochW > 8 ? 600 : ((3 << EpochW) > 2400 ? 2400 : (3 << EpochW));
+  int unsigned rotation = full ? Waves - 1 : Waves;
+  int unsigned idle_wave = Waves - 1;
+  int unsigned half_range = 1 << (EpochW - 1);
   line_addr_t probe[$];
   logic [ApbDataW-1:0] advances_start;
   logic [ApbDataW-1:0] advances_end;
@@ -207,11 +214,12 @@ task automatic test_epoch_wrap();
   foreach (probe[i]) void'(send_load(epoch_wave(i), probe[i]));
   wait_quiet();
   apb_read(ApbCntAdvance, advances_start);
+  if (full) steps = 5 * half_range;
   for (int unsigned step = 0; step < steps; step++) begin
     int unsigned w = epoch_wave(step);
     while (u_coal.queued() > 4) @(posedge clk);
     void'(send_load(w, fresh_line()));
-    void'(send_acquire(epoch_wave(step + 1), scope_e'(step % 3)));
+    void'(send_acquire((step + 1) % rotation, scope_e'(step % 3)));
     if (step % 5 == 0) begin
       remote(probe[$urandom_range(7, 0)], lane_bytes(lane_mask_t'($urandom())), random_line());
     end
@@ -221,8 +229,10 @@ task automatic test_epoch_wrap();
     end
     if (step % 37 == 0) void'(send_release(epoch_wave(step + 2)));
     // a wave that loads a probe, sleeps for about one epoch period, acquires and loads again
+    if (full && step % 7 == 0) void'(send_load(idle_wave, probe[$urandom_range(7, 0)]));
+    if (full && step % half_range == half_range - 1) void'(send_acquire(idle_wave));
     if (step % (1 << (EpochW > 8 ? 8 : EpochW)) == 3) begin
-      int unsigned sleeper = epoch_wave(step + 3);
+      int unsigned sleeper = (step + 3) % rotation;
       void'(send_load(sleeper, probe[step % 8]));
       void'(send_acquire(sleeper));
       void'(send_load(sleeper, probe[step % 8]));
@@ -232,7 +242,7 @@ task automatic test_epoch_wrap();
   apb_read(ApbCntAdvance, advances_end);
   $display("%0d epoch advances over %0d steps at %0d-bit epochs", advances_end - advances_start,
            steps, EpochW);
-  if (EpochW <= 8 && advances_end - advances_start < (2 << EpochW)) begin
+  if ((full || EpochW <= 8) && advances_end - advances_start < (2 << EpochW)) begin
     u_ref.fail("the epoch counter did not wrap twice, so wraparound was not exercised");
   end
 endtask
@@ -563,6 +573,7 @@ endtask
 `TB_TEST("fill_before_acquire", epoch_fill_race(1))
 `TB_TEST("secondary_newer", epoch_fill_race(0))
 `TB_TEST("epoch_wrap", test_epoch_wrap())
+`TB_TEST("epoch_wrap_full", test_epoch_wrap(1'b1))
 `TB_TEST("dr5_sys_release", test_dr5_sys_release())
 `TB_TEST("dr7_release_pair", test_dr7_release_pair())
 `TB_TEST("dr11_acquire_miss", test_dr11_acquire_miss())
