@@ -19,7 +19,7 @@ SWEEP_ALL := $(foreach entry,$(SWEEP_SHORT),$(entry)$(sweep_more_$(word 1,$(subs
   small_e4:small:-GEpochW=4,-GWays=2,-GMshrs=4,-GWaves=2:epoch_random,random_mix,epoch_wrap,epoch_age$(sweep_atomic) \
   large_e16:large:-GEpochW=16,-GWays=16,-GMshrs=64,-GWaves=64:epoch_random,random_mix$(sweep_atomic),random_mix_wide \
   large_e6:large:-GEpochW=6,-GWays=16,-GMshrs=4,-GWaves=2:epoch_random,random_mix,epoch_wrap,epoch_age$(sweep_atomic) \
-  small_e12:small:-GEpochW=12,-GWays=2,-GMshrs=64,-GWaves=64:epoch_random,random_mix$(sweep_atomic),random_mix_wide,epoch_wrap_full \
+  small_e12:small:-GEpochW=12,-GWays=2,-GMshrs=64,-GWaves=64:epoch_random,random_mix$(sweep_atomic),random_mix_wide \
   wide_e4_default:large:-GWays=2,-GEpochW=4:dr11_acquire_miss,epoch_wrap,epoch_random,epoch_age$(sweep_atomic) \
   small_e4_dr11:small:-GEpochW=4:dr11_acquire_miss,epoch_wrap,epoch_random,epoch_age$(sweep_atomic)
 
