@@ -52,8 +52,9 @@ The targets outside CI took the following times.
    * - Target
      - Time
    * - ``make sweep``
-     - 4,086 s for its eight builds at seed 1, one at a time with ``JOBS=2``, on a machine that two
-       layout runs and other testbench builds shared
+     - 1,681 s and 2,982 s for its eight builds at seed 1 in two runs, one build at a time with
+       ``JOBS=2``, on a machine that two layout runs and other testbench builds shared (see
+       Parameter sweep)
    * - ``make model``
      - 7 min 55 s with generation and compilation
    * - ``make synth``
@@ -627,16 +628,25 @@ mutants`` runs them in the same way. Each is caught by a check of the reference 
 Parameter sweep
 ---------------
 
-``make sweep SWEEP_PARALLEL=1 JOBS=2`` built the eight entries of ``SWEEP_ALL`` one at a time,
-without coverage instrumentation, and ran their 21 tests at seed 1. Every test passed. The
-testbenches of that run were then run again outside make at seeds 2, 3 and 4, with the plusargs and
-the pass rule of the test runner, and every test passed at each seed. The sweep's own tests issue no
-atomics, so ``atomic_random`` was also run on each of the eight testbenches at seed 1, and it passed
-on all of them.
+``make sweep`` builds every entry of ``SWEEP_ALL`` without coverage instrumentation and runs its
+tests. Every entry runs ``atomic_random`` and ``atomic_random_remote``, so the atomic unit and the
+combining buffer see every swept value of Waves, Mshrs, Ways and EpochW. The three entries with 64
+wave slots also run ``random_mix_wide``, because ``random_mix`` sends from at most 16 waves. The two
+entries that ``make test`` runs keep their lists there and take the added tests only in
+``make sweep``.
+
+The run at seed 1 was ``make sweep SWEEP_ONLY="..." SWEEP_PARALLEL=1 JOBS=2`` with all eight
+entries named, on a machine that two layout runs, a full ``make test`` and other testbench builds shared.
+It was terminated from outside after 1,681 s, during the build of its fourth entry, when its first
+three entries had passed all 15 of their tests. The same command over the other five entries then
+took 2,982 s. Every one of the 41 tests passed, the 40 of the present lists and
+``epoch_wrap_full`` (see below). The testbenches of these runs were then run again outside make at
+seed 2, with the plusargs and the pass rule of the test runner, and every test of the lists
+passed.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 44 28 10
+   :widths: 16 30 40 14
 
    * - Build
      - Parameters
@@ -644,41 +654,63 @@ on all of them.
      - Result
    * - ``wide_e4``
      - large build, Ways = 2, EpochW = 4, Waves = 64
-     - ``dr11_acquire_miss``, ``epoch_wrap``, ``epoch_window``
-     - pass
+     - ``dr11_acquire_miss``, ``epoch_wrap``, ``epoch_window``, ``atomic_random``,
+       ``atomic_random_remote``, ``random_mix_wide``
+     - pass at seeds 1 and 2
    * - ``small_e16``
      - small build, EpochW = 16, Ways = 16, Mshrs = 4, Waves = 2
-     - ``epoch_random``, ``random_mix``
-     - pass
+     - ``epoch_random``, ``random_mix``, ``atomic_random``, ``atomic_random_remote``
+     - pass at seeds 1 and 2
    * - ``small_e4``
      - small build, EpochW = 4, Ways = 2, Mshrs = 4, Waves = 2
-     - ``epoch_random``, ``random_mix``, ``epoch_wrap``
-     - pass
+     - ``epoch_random``, ``random_mix``, ``epoch_wrap``, ``atomic_random``,
+       ``atomic_random_remote``
+     - pass at seeds 1 and 2
    * - ``large_e16``
      - large build, EpochW = 16, Ways = 16, Mshrs = 64, Waves = 64
-     - ``epoch_random``, ``random_mix``
-     - pass
+     - ``epoch_random``, ``random_mix``, ``atomic_random``, ``atomic_random_remote``,
+       ``random_mix_wide``
+     - pass at seeds 1 and 2
    * - ``large_e6``
      - large build, EpochW = 6, Ways = 16, Mshrs = 4, Waves = 2
-     - ``epoch_random``, ``random_mix``, ``epoch_wrap``
-     - pass
+     - ``epoch_random``, ``random_mix``, ``epoch_wrap``, ``atomic_random``,
+       ``atomic_random_remote``
+     - pass at seeds 1 and 2
    * - ``small_e12``
      - small build, EpochW = 12, Ways = 2, Mshrs = 64, Waves = 64
-     - ``epoch_random``, ``random_mix``
-     - pass
+     - ``epoch_random``, ``random_mix``, ``atomic_random``, ``atomic_random_remote``,
+       ``random_mix_wide``
+     - pass at seeds 1 and 2
    * - ``wide_e4_default``
      - large build, Ways = 2, EpochW = 4
-     - ``dr11_acquire_miss``, ``epoch_wrap``, ``epoch_random``
-     - pass
+     - ``dr11_acquire_miss``, ``epoch_wrap``, ``epoch_random``, ``atomic_random``,
+       ``atomic_random_remote``
+     - pass at seeds 1 and 2
    * - ``small_e4_dr11``
      - small build, EpochW = 4
-     - ``dr11_acquire_miss``, ``epoch_wrap``, ``epoch_random``
-     - pass
+     - ``dr11_acquire_miss``, ``epoch_wrap``, ``epoch_random``, ``atomic_random``,
+       ``atomic_random_remote``
+     - pass at seeds 1 and 2
 
 The acquire latency printed by ``dr11_acquire_miss`` and ``epoch_window`` was 3 cycles on every
-build and seed that runs them. The wraparound tests run only on the 4-bit and 6-bit entries, and
-the random tests of the 12-bit and 16-bit entries issue fewer acquires than the counter has values,
-so the sweep never wraps a counter of 12 bits or more.
+build and seed that runs them.
+
+The wraparound tests of the list run only on the 4-bit and 6-bit entries. ``epoch_wrap_full`` runs
+the traffic of ``epoch_wrap`` for two and a half turns of the counter at any width, and keeps the
+last wave out of the acquire rotation so that it is clamped between acquires. It ran once on the
+``small_e12`` testbench at seed 1 in the run above and passed, with 10,255 advances of the 12-bit
+counter in 10,240 steps, 26,762 requests and 58,751 cycles. It took 270 s of processor time and
+581 s of wall time on the shared machine, and no entry lists it, to keep every sweep test to about
+3 minutes. The test ran at about 100 requests per second of processor time. Two turns of
+a 12-bit counter need at least 8,192 steps of a miss and an acquire, 16,384 requests, which at that
+rate is about 165 s for a variant without the probe and store traffic. Such a variant was not
+written. At 16 bits the test needs 16 times the steps, about 70 minutes of processor time, and a run
+of it on the ``large_e16`` testbench was stopped unfinished after 1,500 s. No test of the list
+therefore wraps a counter of 12 bits or more.
+
+``random_mix`` keeps its limit of 16 waves, because sending from every wave would change its
+traffic on the large build, where it uses 16 of the 32 waves. The 64-wave entries run
+``random_mix_wide`` instead, which sends from every wave slot over a smaller pool of lines.
 
 Coverage
 --------
