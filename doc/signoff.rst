@@ -636,9 +636,9 @@ entries that ``make test`` runs keep their lists there and take the added tests 
 ``make sweep``.
 
 The run at seed 1 was ``make sweep SWEEP_ONLY="..." SWEEP_PARALLEL=1 JOBS=2`` with all eight
-entries named, on a machine that two layout runs, a full ``make test`` and other testbench builds shared.
-It was terminated from outside after 1,681 s, during the build of its fourth entry, when its first
-three entries had passed all 15 of their tests. The same command over the other five entries then
+entries named, on a machine that two layout runs, a full ``make test`` and other testbench builds
+shared. It was terminated from outside after 1,681 s, during the build of its fourth entry, when its
+first three entries had passed all 15 of their tests. The same command over the other five entries then
 took 2,982 s. Every one of the 41 tests passed, the 40 of the present lists and
 ``epoch_wrap_full`` (see below). The testbenches of these runs were then run again outside make at
 seed 2, with the plusargs and the pass rule of the test runner, and every test of the lists
