@@ -638,11 +638,15 @@ entries that ``make test`` runs keep their lists there and take the added tests 
 The run at seed 1 was ``make sweep SWEEP_ONLY="..." SWEEP_PARALLEL=1 JOBS=2`` with all eight
 entries named, on a machine that two layout runs, a full ``make test`` and other testbench builds
 shared. It was terminated from outside after 1,681 s, during the build of its fourth entry, when its
-first three entries had passed all 15 of their tests. The same command over the other five entries then
-took 2,982 s. Every one of the 41 tests passed, the 40 of the present lists and
-``epoch_wrap_full`` (see below). The testbenches of these runs were then run again outside make at
-seed 2, with the plusargs and the pass rule of the test runner, and every test of the lists
-passed.
+first three entries had passed all 15 of their tests. The same command over the other five entries
+then took 2,982 s. Every one of the 41 tests passed, the 40 of the table and ``epoch_wrap_full``
+(see below). The testbenches of these runs were then run again outside make at seed 2, with the
+plusargs and the pass rule of the test runner, and every test of the table passed.
+
+These runs used the testbench from before ``epoch_age`` was added and before the reference model
+checked the age of the line behind every load and ordered remote operations against workgroup
+atomics. The RTL has not changed since. ``epoch_age``, which five entries now list, has not run in
+``make sweep``, and the other tests have not run on these entries with the present reference model.
 
 .. list-table::
    :header-rows: 1
@@ -654,18 +658,18 @@ passed.
      - Result
    * - ``wide_e4``
      - large build, Ways = 2, EpochW = 4, Waves = 64
-     - ``dr11_acquire_miss``, ``epoch_wrap``, ``epoch_window``, ``atomic_random``,
+     - ``dr11_acquire_miss``, ``epoch_wrap``, ``epoch_age``, ``epoch_window``, ``atomic_random``,
        ``atomic_random_remote``, ``random_mix_wide``
-     - pass at seeds 1 and 2
+     - pass at seeds 1 and 2, ``epoch_age`` not run
    * - ``small_e16``
      - small build, EpochW = 16, Ways = 16, Mshrs = 4, Waves = 2
      - ``epoch_random``, ``random_mix``, ``atomic_random``, ``atomic_random_remote``
      - pass at seeds 1 and 2
    * - ``small_e4``
      - small build, EpochW = 4, Ways = 2, Mshrs = 4, Waves = 2
-     - ``epoch_random``, ``random_mix``, ``epoch_wrap``, ``atomic_random``,
+     - ``epoch_random``, ``random_mix``, ``epoch_wrap``, ``epoch_age``, ``atomic_random``,
        ``atomic_random_remote``
-     - pass at seeds 1 and 2
+     - pass at seeds 1 and 2, ``epoch_age`` not run
    * - ``large_e16``
      - large build, EpochW = 16, Ways = 16, Mshrs = 64, Waves = 64
      - ``epoch_random``, ``random_mix``, ``atomic_random``, ``atomic_random_remote``,
@@ -673,9 +677,9 @@ passed.
      - pass at seeds 1 and 2
    * - ``large_e6``
      - large build, EpochW = 6, Ways = 16, Mshrs = 4, Waves = 2
-     - ``epoch_random``, ``random_mix``, ``epoch_wrap``, ``atomic_random``,
+     - ``epoch_random``, ``random_mix``, ``epoch_wrap``, ``epoch_age``, ``atomic_random``,
        ``atomic_random_remote``
-     - pass at seeds 1 and 2
+     - pass at seeds 1 and 2, ``epoch_age`` not run
    * - ``small_e12``
      - small build, EpochW = 12, Ways = 2, Mshrs = 64, Waves = 64
      - ``epoch_random``, ``random_mix``, ``atomic_random``, ``atomic_random_remote``,
@@ -683,14 +687,14 @@ passed.
      - pass at seeds 1 and 2
    * - ``wide_e4_default``
      - large build, Ways = 2, EpochW = 4
-     - ``dr11_acquire_miss``, ``epoch_wrap``, ``epoch_random``, ``atomic_random``,
+     - ``dr11_acquire_miss``, ``epoch_wrap``, ``epoch_age``, ``epoch_random``, ``atomic_random``,
        ``atomic_random_remote``
-     - pass at seeds 1 and 2
+     - pass at seeds 1 and 2, ``epoch_age`` not run
    * - ``small_e4_dr11``
      - small build, EpochW = 4
-     - ``dr11_acquire_miss``, ``epoch_wrap``, ``epoch_random``, ``atomic_random``,
+     - ``dr11_acquire_miss``, ``epoch_wrap``, ``epoch_age``, ``epoch_random``, ``atomic_random``,
        ``atomic_random_remote``
-     - pass at seeds 1 and 2
+     - pass at seeds 1 and 2, ``epoch_age`` not run
 
 The acquire latency printed by ``dr11_acquire_miss`` and ``epoch_window`` was 3 cycles on every
 build and seed that runs them.
