@@ -645,8 +645,10 @@ plusargs and the pass rule of the test runner, and every test of the table passe
 
 These runs used the testbench from before ``epoch_age`` was added and before the reference model
 checked the age of the line behind every load and ordered remote operations against workgroup
-atomics. The RTL has not changed since. ``epoch_age``, which five entries now list, has not run in
-``make sweep``, and the other tests have not run on these entries with the present reference model.
+atomics. The RTL has not changed since. On the present testbench only ``small_e4_dr11`` has run
+again, in ``make sweep SWEEP_ONLY=small_e4_dr11 SWEEP_PARALLEL=1 JOBS=2`` at seed 1, which took
+402 s, and its six tests passed, ``epoch_age`` among them. ``epoch_age`` has not run on the other
+four entries that list it, and their other tests have not run with the present reference model.
 
 .. list-table::
    :header-rows: 1
@@ -694,7 +696,7 @@ atomics. The RTL has not changed since. ``epoch_age``, which five entries now li
      - small build, EpochW = 4
      - ``dr11_acquire_miss``, ``epoch_wrap``, ``epoch_age``, ``epoch_random``, ``atomic_random``,
        ``atomic_random_remote``
-     - pass at seeds 1 and 2, ``epoch_age`` not run
+     - pass at seeds 1 and 2, and at seed 1 on the present testbench
 
 The acquire latency printed by ``dr11_acquire_miss`` and ``epoch_window`` was 3 cycles on every
 build and seed that runs them.
