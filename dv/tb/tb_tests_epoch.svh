@@ -228,9 +228,9 @@ task automatic test_epoch_wrap(bit full = 1'b0);
       void'(send_store(epoch_wave(step + 2), probe[$urandom_range(7, 0)], random_mask()));
     end
     if (step % 37 == 0) void'(send_release(epoch_wave(step + 2)));
-    // a wave that loads a probe, sleeps for about one epoch period, acquires and loads again
     if (full && step % 7 == 0) void'(send_load(idle_wave, probe[$urandom_range(7, 0)]));
     if (full && step % half_range == half_range - 1) void'(send_acquire(idle_wave));
+    // a wave that loads a probe, sleeps for about one epoch period, acquires and loads again
     if (step % (1 << (EpochW > 8 ? 8 : EpochW)) == 3) begin
       int unsigned sleeper = (step + 3) % rotation;
       void'(send_load(sleeper, probe[step % 8]));
