@@ -77,7 +77,7 @@ packages and then runs `make lint test coverage elab formal mutants` one target 
 | `make elab` | Yosys checks each flattened build for latches, combinational loops and multiply driven nets |
 | `make formal` | every SymbiYosys proof in `dv/formal` |
 | `make mutants` | every fault of `dv/mutants.tsv` and `dv/planted_faults.tsv` against its test, and the eqy proofs of the survivors |
-| `make sweep`, `make model` | outside CI: epoch and random tests on every build of `SWEEP_ALL` (`dv/tests_epoch.mk`), the Murphi models |
+| `make sweep`, `make model` | outside CI: epoch, random and atomic tests on every build of `SWEEP_ALL` (`dv/tests_epoch.mk`), the Murphi models |
 | `make synth` | outside CI: ASAP7 synthesis of the large build with its units kept apart, timed before placement; fails on negative slack or on a path between units with less than 222 ps |
 | `make pnr` | outside CI: layout of one unit (`PNR_UNIT=<module> PNR_PARAMS="<name> <value> ..."`), or with `PNR_STOP=synth` only its synthesis, timed with its port budgets |
 | `make gates-reset`, `make gates` | outside CI: a `make pnr` netlist from unknown state in Icarus, and in one top-level test |
@@ -118,7 +118,7 @@ Each figure was printed by `make test` at seed 1, by the test named with it.
 | `make formal` | nine proofs pass, three of them bounded (`epoch_window_line` at depth 32, `epoch_release` at 18, `epoch_release_four_places` at 20) |
 | `make mutants` | 26 of the 30 drawn faults killed, 2 proved equivalent with eqy, 2 waived, and the 4 planted faults killed |
 | `make model` | the six runs of its last full run and the 3-bit epoch run added since found no error |
-| `make sweep` | 21 tests on the eight builds, all passed at seed 1, on the present design logic with the testbench and release check before the last changes (see the sign-off reference) |
+| `make sweep` | 40 tests on the eight builds, all passed at seed 1, on the present RTL with the testbench before its line-age and remote-ordering checks (see the sign-off reference) |
 | `make synth` | large build meets 2,222 ps before placement with +242.2 ps, and every pair of units has at least 222 ps |
 | `make pnr` | unit by unit, the atomic unit in four parts (see the sign-off reference); the register block, the epoch manager and the tag pipe meet sign-off, the L2 link met it before its last changes, no other unit has |
 | `make gates-reset`, `make gates` | every checked output known after reset on the netlists of nine units and parts, `smoke` passed on three (register block, epoch manager, tag pipe) |
@@ -172,8 +172,9 @@ The sign-off results (`doc/signoff.rst`) give each run with its parameters and w
 - Mutants M017 and M028 are waived by reasoning from the code, not by proof.
 - `.ci/run` took 3,734 s on a machine that two layout runs and a parameter sweep shared, over the
   half hour aimed at.
-- `make sweep` has not been run since the reference model's line-age check and remote ordering and
-  the per-release completion check were added, and `epoch_age` was added to four of its entries.
-  Its tests send no atomics.
+- Seven of the eight `make sweep` entries have not run with the reference model's line-age check
+  and remote ordering, and `epoch_age` has not run on four of the five entries that list it. No
+  sweep test wraps a 12-bit or 16-bit epoch counter, because `epoch_wrap_full` takes about 10
+  minutes at 12 bits and was left out of the lists.
 - The bit-level loop search of `make elab` needs more than 20 GB and was dropped, so combinational
   loops are found only by Yosys's `check` and Verilator's lint.
