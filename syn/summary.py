@@ -256,8 +256,9 @@ def tree(folder):
     for corner in ("wc", "bc"):
         low, high = insertion_delay(folder / f"{corner}_latency.rpt")
         print(f"{corner.upper()} insertion delay       {low:>8.1f} to {high:.1f}")
+    # a routed tree comes out shorter than an unrepaired one, by the tag pipe's ratio
     low, _ = insertion_delay(folder / "wc_latency.rpt")
-    print(f"{'figure for the SDC':<24}{int(low):>10}")
+    print(f"{'figure for the SDC':<24}{round(low * 0.79):>10}")
     return 0
 
 
