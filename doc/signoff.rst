@@ -376,15 +376,16 @@ smallest swept sizes that bring it under.
    * - ``al1_cmb_ctrl`` (atomic unit)
      - ``Waves 2 CmbEntries 4 WriteTags 32 LinkBytes 32``
      - 18,479 (57,009 at the large build)
-     -
-     - none
-     - not laid out, and no tree measured
+     - 190.4 to 224.5 ps, 118.5 to 146.8 ps
+     - 150 ps
+     - not laid out
    * - ``al1_cmb_accum`` (atomic unit)
      - large build
      - 17,249
      -
      - none
-     - not laid out, and no tree measured
+     - not laid out. ``make pnr PNR_STOP=cts`` stops at pin placement, because its 5,674 ports
+       need more positions than the 3,604 on the edge of a die at 40% utilization
    * - ``al1_amo_alu`` (atomic unit)
      - large build (``Bytes 128``)
      - 24,300
