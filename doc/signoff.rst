@@ -391,7 +391,9 @@ smallest swept sizes that bring it under.
      - 24,300
      -
      - none
-     - not laid out, and no tree measured
+     - not laid out. The lane ALU has no register, so it has no clock tree and ``make pnr
+       PNR_STOP=cts`` stops with no clock arrival to report. Its port latency must come from the
+       accumulate stage's registers around it
    * - ``al1_cmb_data`` (atomic unit)
      - ``CmbEntries 4``
      - 31,361 (121,807 at the large build)
