@@ -133,7 +133,8 @@ The sign-off results (`doc/signoff.rst`) give each run with its parameters and w
   run with the present SDC. The return path's detailed routing was stopped on both floorplans
   tried, with 7,099 violations at 90% of its first pass on the wider one.
 - The combining accumulate stage has 5,674 ports, more than the pin positions on the edge of its
-  die at 40% utilization (3,604), so its `make pnr PNR_STOP=cts` stops at pin placement.
+  die at 40% utilization (3,604), so its `make pnr PNR_STOP=cts` stops at pin placement. The lane
+  ALU has no register and so no clock tree of its own to give its port clock latency.
 - `make gates` passed `smoke` only with the netlists of the register block, the tag pipe and the
   epoch manager. `make gates-reset` cannot check the lane ALU and the combining entry data, which
   have no reset state or control output.
