@@ -177,5 +177,7 @@ The sign-off results (`doc/signoff.rst`) give each run with its parameters and w
   and remote ordering, and `epoch_age` has not run on four of the five entries that list it. No
   sweep test wraps a 12-bit or 16-bit epoch counter, because `epoch_wrap_full` takes about 10
   minutes at 12 bits and was left out of the lists.
+- The testbench's memory grows with the length of a run, to about 1 GB in `epoch_wrap_full`,
+  where other tests stay under 100 MB. The source is not found.
 - The bit-level loop search of `make elab` needs more than 20 GB and was dropped, so combinational
   loops are found only by Yosys's `check` and Verilator's lint.
