@@ -397,9 +397,9 @@ smallest swept sizes that bring it under.
    * - ``al1_cmb_data`` (atomic unit)
      - ``CmbEntries 4``
      - 31,361 (121,807 at the large build)
-     -
-     - none
-     - not laid out, and no tree measured
+     - 273.0 to 312.8 ps, 182.2 to 215.2 ps
+     - 216 ps
+     - not laid out
 
 Routed runs
 ~~~~~~~~~~~
