@@ -370,9 +370,9 @@ smallest swept sizes that bring it under.
    * - ``al1_store_path``
      - ``Waves 8``
      - 30,792, 18 macros (46,120 at the large build)
-     -
-     - none
-     - not laid out, and no tree measured
+     - 380.3 to 507.8 ps, 267.4 to 360.5 ps, on the wider floorplan
+     - 300 ps
+     - not laid out
    * - ``al1_cmb_ctrl`` (atomic unit)
      - ``Waves 2 CmbEntries 4 WriteTags 32 LinkBytes 32``
      - 18,479 (57,009 at the large build)
