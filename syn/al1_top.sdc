@@ -4,7 +4,11 @@ set clk_period 2222
 set io_max_delay 444
 set io_min_delay 44
 
-create_clock -name clk_i -period $clk_period [get_ports clk_i]
+# The lane ALU has no register and no clock port, so only its ports are timed.
+set clocked [llength [get_ports -quiet clk_i]]
+if {$clocked} {
+  create_clock -name clk_i -period $clk_period [get_ports clk_i]
+}
 
 # Clock insertion delay of each unit in ps, keyed by the unit and its parameter overrides. The
 # registers that launch a unit's inputs and capture its outputs hang on the same clock tree as
@@ -36,6 +40,10 @@ set unit [string trim [concat $::env(DESIGN_NAME) \
   [expr {[info exists ::env(VERILOG_TOP_PARAMS)] ? $::env(VERILOG_TOP_PARAMS) : ""}]]]
 if {[info exists ::env(AL1_BEFORE_PLACEMENT)]} {
   # The core clock is ideal before placement, so the virtual clock is ideal as well.
+  set io_latency 0
+} elseif {!$clocked} {
+  # Every path of a unit without a clock runs from port to port, launched and captured by the
+  # virtual clock, so its latency cancels out.
   set io_latency 0
 } elseif {[dict exists $insertion_delays $unit]} {
   set io_latency [dict get $insertion_delays $unit]

@@ -67,6 +67,15 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 endif
 
+# The accumulate stage and the lane ALU carry whole lines in and out (5,674 and 3,333 ports),
+# more than the die edge takes at the default spacing of two tracks. Their pins are placed one
+# track apart on a die of 30% utilization.
+AL1_PIN_BOUND_UNITS := al1_cmb_accum al1_amo_alu
+ifneq ($(filter $(AL1_UNIT),$(AL1_PIN_BOUND_UNITS)),)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export CORE_UTILIZATION = 30
+endif
+
 # The tag pipe's clock tree placed a dummy load in a pocket closed by three register-file macros
 # and their halos, more than 100 rows from a free site, and detailed placement failed. Its tree
 # is built without dummy loads.

@@ -3,15 +3,26 @@ set out $::env(AL1_REPORT_DIR)
 
 # clock insertion delay at the register and macro clock pins, and the virtual clock's figure
 proc report_tree {out sdc} {
+  set clocked [llength [get_clocks -quiet clk_i]]
   foreach corner $::env(CORNERS) {
-    report_clock_latency -clock [get_clocks clk_i] -scene $corner -digits 1 \
-      > $out/[string tolower $corner]_latency.rpt
+    set rpt $out/[string tolower $corner]_latency.rpt
+    if {$clocked} {
+      report_clock_latency -clock [get_clocks clk_i] -scene $corner -digits 1 > $rpt
+    } else {
+      set file [open $rpt w]
+      puts $file "no clock clk_i"
+      close $file
+    }
   }
   set file [open $sdc]
   set text [read $file]
   close $file
   if {![regexp {set_clock_latency -source\s+(-?[0-9.]+)\s+\[get_clocks \{?clk_io\}?\]} $text -> latency]} {
-    error "$sdc sets no source latency of clk_io"
+    if {$clocked} {
+      error "$sdc sets no source latency of clk_io"
+    }
+    # the written SDC may leave out a zero latency
+    set latency 0
   }
   set file [open $out/io_latency.rpt w]
   puts $file "io_latency [format %.1f $latency]"

@@ -245,6 +245,8 @@ def synth(args):
 
 def insertion_delay(path):
     text = read(path)
+    if text.strip() == "no clock clk_i":
+        return None
     block = re.search(r"^rise -> rise\n(.*?)^\s*(-?\d+\.\d+)\s+(-?\d+\.\d+)\s+latency$", text, re.M | re.S)
     if not block:
         fail(f"{path}: no rise latency of clk_i")
@@ -252,6 +254,9 @@ def insertion_delay(path):
 
 
 def tree(folder):
+    if insertion_delay(folder / "wc_latency.rpt") is None:
+        print("no clock clk_i, so no tree, and the SDC figure is 0 ps")
+        return 0
     print("clock tree before timing repair, clock clk_i, times in ps")
     for corner in ("wc", "bc"):
         low, high = insertion_delay(folder / f"{corner}_latency.rpt")
@@ -282,7 +287,7 @@ def layout(args):
         text = read(log)
         repair_stops += [f"{log.name}: {stop}" for stop in REPAIR_STOPS if stop in text]
     io_latency = fields(folder / "io_latency.rpt", ["io_latency"])["io_latency"]
-    low, high = insertion_delay(folder / "wc_latency.rpt")
+    arrival = insertion_delay(folder / "wc_latency.rpt")
 
     print("after detailed routing, clock clk_i, times in ps")
     for name in ("cells", "macros"):
@@ -297,7 +302,10 @@ def layout(args):
     for name in LAYOUT_FIELDS[13:]:
         print(f"{name.replace('_', ' '):<24}{int(values[name]):>10}")
     row("port clock latency", io_latency)
-    print(f"{'WC insertion delay':<24}{low:>10.1f} to {high:.1f}")
+    if arrival is None:
+        print(f"{'WC insertion delay':<24}{'no clock':>10}")
+    else:
+        print(f"{'WC insertion delay':<24}{arrival[0]:>10.1f} to {arrival[1]:.1f}")
     for stop in repair_stops:
         print(f"repair stopped          {stop}")
 
@@ -313,11 +321,15 @@ def layout(args):
         errors.append("unconstrained endpoints")
     if repair_stops:
         errors.append("timing repair stopped at its limit")
-    if io_latency <= 0:
+    if arrival is None:
+        # port-to-port paths only, so the tree check does not apply
+        if io_latency != 0:
+            errors.append("a unit without a clock timed with a port clock latency")
+    elif io_latency <= 0:
         errors.append("ports timed without the clock insertion delay")
-    elif abs(low - io_latency) > LATENCY_TOLERANCE * io_latency:
+    elif abs(arrival[0] - io_latency) > LATENCY_TOLERANCE * io_latency:
         errors.append(
-            f"shortest WC insertion delay of the tree ({low:.1f} ps) is more than "
+            f"shortest WC insertion delay of the tree ({arrival[0]:.1f} ps) is more than "
             f"{LATENCY_TOLERANCE:.0%} away from the SDC's {io_latency:.1f} ps"
         )
     for message in errors:
