@@ -108,10 +108,10 @@ package al1_pkg;
   } link_req_t;
 
   typedef struct packed {
-    link_tag_t               tag;
-    link_rsp_kind_e          kind;
-    logic                    error;
-    logic [LinkBeatW-1:0]    beat;
+    link_tag_t            tag;
+    link_rsp_kind_e       kind;
+    logic                 error;
+    logic [LinkBeatW-1:0] beat;
   } link_rsp_t;
 
   // internal operation sources entering stage A
@@ -129,21 +129,20 @@ package al1_pkg;
 
   // error causes, as seen in the error status register
   typedef enum logic [3:0] {
-    ERR_NONE          = 4'd0,
-    ERR_BAD_OP        = 4'd1,
-    ERR_BAD_SCOPE     = 4'd2,
-    ERR_BAD_AMO       = 4'd3,
-    ERR_AMO_ALIGN     = 4'd4,
-    ERR_AMO_MASK      = 4'd5,
-    ERR_BAD_WAVE      = 4'd6,
-    ERR_UNSUPPORTED   = 4'd7,
-    ERR_LINK_DATA     = 4'd8,
-    ERR_LINK_ACK      = 4'd9,
-    ERR_LINK_TAG      = 4'd10,
-    ERR_LINK_CREDIT   = 4'd11,
-    ERR_LINK_BEAT     = 4'd12
+    ERR_NONE        = 4'd0,
+    ERR_BAD_OP      = 4'd1,
+    ERR_BAD_SCOPE   = 4'd2,
+    ERR_BAD_AMO     = 4'd3,
+    ERR_AMO_ALIGN   = 4'd4,
+    ERR_AMO_MASK    = 4'd5,
+    ERR_BAD_WAVE    = 4'd6,
+    ERR_UNSUPPORTED = 4'd7,
+    ERR_LINK_DATA   = 4'd8,
+    ERR_LINK_ACK    = 4'd9,
+    ERR_LINK_TAG    = 4'd10,
+    ERR_LINK_CREDIT = 4'd11,
+    ERR_LINK_BEAT   = 4'd12
   } err_cause_e;
-
 
   // internal index widths, sized for the largest swept build
   localparam int unsigned MaxSets = 256;
@@ -190,17 +189,17 @@ package al1_pkg;
   } dop_kind_e;
 
   typedef struct packed {
-    dop_kind_e        kind;
-    logic [SetW-1:0]  set;
-    logic [WayW-1:0]  way;
-    logic             install;
-    ret_idx_t         slot;
-    rsp_idx_t         rsp_line;
-    logic             error;
-    byte_mask_t       mask;
-    amo_e             amo;
-    logic             amo_wide;
-    logic             amo_return;
+    dop_kind_e       kind;
+    logic [SetW-1:0] set;
+    logic [WayW-1:0] way;
+    logic            install;
+    ret_idx_t        slot;
+    rsp_idx_t        rsp_line;
+    logic            error;
+    byte_mask_t      mask;
+    amo_e            amo;
+    logic            amo_wide;
+    logic            amo_return;
   } data_op_t;
 
   // a whole line waiting in the response buffer
@@ -210,7 +209,7 @@ package al1_pkg;
     logic      error;
   } fill_t;
 
-  // outbound request queue entry; write data stay in their buffer entry until sent
+  // outbound queue entry, whose write data stay in their buffer until sent
   typedef enum logic [1:0] {
     DATA_NONE = 2'd0,
     DATA_WC   = 2'd1,
@@ -229,9 +228,9 @@ package al1_pkg;
 
   // internal work offered to stage A by the store path and the epoch manager
   typedef struct packed {
-    src_e       src;
-    wave_t      wave;
-    line_addr_t line;
+    src_e            src;
+    wave_t           wave;
+    line_addr_t      line;
     logic [SetW-1:0] set;
   } int_req_t;
 
@@ -271,7 +270,7 @@ package al1_pkg;
     logic [5:0] lanes_combined;
   } perf_event_t;
 
-  // link tag pools: read tags are MSHR indices, the others come from the write tag pool
+  // link tags, MSHR indices for reads and write tags for the rest
   function automatic link_tag_t read_tag(logic [LinkIdxW-1:0] index);
     return {1'b0, index};
   endfunction
@@ -290,9 +289,8 @@ package al1_pkg;
   endfunction
 
   // modular epoch age, exact while every live epoch is within half the range
-  function automatic logic [MaxEpochW-1:0] epoch_age(logic [MaxEpochW-1:0] current,
-                                                     logic [MaxEpochW-1:0] epoch,
-                                                     int unsigned width);
+  function automatic logic [MaxEpochW-1:0] epoch_age(
+      logic [MaxEpochW-1:0] current, logic [MaxEpochW-1:0] epoch, int unsigned width);
     logic [MaxEpochW-1:0] diff;
     diff = current - epoch;
     for (int unsigned b = 0; b < MaxEpochW; b++) begin

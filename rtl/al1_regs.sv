@@ -71,36 +71,36 @@ module al1_regs
     CNT_REDUCE  = 8
   } counter_e;
 
-  logic       [   WordW-1:0] word;
-  logic                      access;
-  logic                      write;
-  logic                      read;
-  logic                      counter_hit;
-  logic       [   WordW-1:0] counter_offset;
-  logic                      mapped;
-  logic       [ApbDataW-1:0] rdata;
+  logic        [   WordW-1:0] word;
+  logic                       access;
+  logic                       write;
+  logic                       read;
+  logic                       counter_hit;
+  logic        [   WordW-1:0] counter_offset;
+  logic                       mapped;
+  logic        [ApbDataW-1:0] rdata;
 
   // configuration words
-  logic       [ApbDataW-1:0] config0;
-  logic       [ApbDataW-1:0] config1;
+  logic        [ApbDataW-1:0] config0;
+  logic        [ApbDataW-1:0] config1;
 
   // control
-  ctrl_t                     ctrl_q;
+  ctrl_t                      ctrl_q;
 
   // error status
-  logic       [  Causes-1:0] status_q;
-  logic       [  Causes-1:0] status_d;
-  logic       [  Causes-1:0] status_set;
-  logic       [  Causes-1:0] status_kept;
-  err_cause_e                info_cause_q;
-  line_addr_t                info_line_q;
-  err_cause_e                first_cause;
-  line_addr_t                first_line;
+  logic        [  Causes-1:0] status_q;
+  logic        [  Causes-1:0] status_d;
+  logic        [  Causes-1:0] status_set;
+  logic        [  Causes-1:0] status_kept;
+  err_cause_e                 info_cause_q;
+  line_addr_t                 info_line_q;
+  err_cause_e                 first_cause;
+  line_addr_t                 first_line;
 
   // counters
-  logic       [ApbDataW-1:0] count_q        [Counters];
-  perf_event_t               perf_q;
-  logic       [ApbDataW-1:0] count_step     [Counters];
+  logic        [ApbDataW-1:0] count_q        [Counters];
+  perf_event_t                perf_q;
+  logic        [ApbDataW-1:0] count_step     [Counters];
 
   // access decode
   assign access = apb_psel_i && apb_penable_i;
@@ -185,7 +185,7 @@ module al1_regs
 
   assign ctrl_o = ctrl_q;
 
-  // sticky status, write one to clear; a new event wins over a clear in the same cycle
+  // sticky status, write one to clear, where a new event wins over a clear in the same cycle
   always_comb begin
     status_set = '0;
     if (pipe_err_i.valid) status_set[pipe_err_i.cause] = 1'b1;
@@ -215,8 +215,8 @@ module al1_regs
 
   assign irq_o = ctrl_q.irq_enable && status_q != '0;
 
-  // event counters, one cycle after their events: the events come at the end of long paths
-  // through the pipeline arbiters, and the counter's carry chain would follow them
+  // Events are counted a cycle late, because they come at the end of long paths through the
+  // pipeline arbiters, and the counter's carry chain would follow them.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) perf_q <= '0;
     else perf_q <= perf_i;
