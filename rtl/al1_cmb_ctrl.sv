@@ -282,8 +282,9 @@ module al1_cmb_ctrl
     c_amo_push_o.wave     = c_op_i.wave;
   end
 
-  // Entry states. The free of a sent entry is kept apart because it waits on the link's take,
-  // and the age, which restarts on every other change, must not.
+  // entry states
+  // The free of a sent entry is kept apart because it waits on the link's take, and the age, which
+  // restarts on every other change, must not.
   always_comb begin
     for (int unsigned i = 0; i < CmbEntries; i++) begin
       state_kept[i] = state_q[i];
@@ -379,10 +380,11 @@ module al1_cmb_ctrl
   assign tag_free_o       = c_valid_i && c_op_i.src == SRC_AMORET;
   assign tag_free_index_o = c_op_i.link_index;
 
-  // Pushed entries in message order. The link sends write data in request order, and its
-  // requests leave in push order, so the oldest pushed entry is the one it reads next. The read
-  // is then selected from flops here rather than by the link's index, which would make the
-  // link's wait on a data-pending entry a round trip through this unit.
+  // pushed entries in message order
+  // The link sends write data in request order, and its requests leave in push order, so the oldest
+  // pushed entry is the one it reads next. The read is then selected from flops here rather than by
+  // the link's index, which would make the link's wait on a data-pending entry a round trip through
+  // this unit.
   logic [1:0] order_pushes;
 
   assign order_pushes = 2'(c_push_valid_o) + 2'(c_amo_push_valid_o);
@@ -406,8 +408,9 @@ module al1_cmb_ctrl
     end
   end
 
-  // Write-data mask by link beat. The first beat comes from the entry, whose mask is then copied
-  // into the staging register and freed, so the entry is reused while the rest is sent.
+  // write-data mask by link beat
+  // The first beat comes from the entry, whose mask is then copied into the staging register and
+  // freed, so the entry is reused while the rest is sent.
   always_comb begin
     logic [LinkBeats-1:0][LinkBytes-1:0] masks;
     masks = wd_beat_i == '0 ? bytes_q[send_slot] : stage_bytes_q;
@@ -423,11 +426,12 @@ module al1_cmb_ctrl
   assign sent_waves_o  = waves_q[sent_entry_i.index[EntryW-1:0]];
   assign sent_phases_o = phases_q[sent_entry_i.index[EntryW-1:0]];
 
-  // Combining drain, offered from flops. The request for the next cycle counts the entries that
-  // are certain to be closed then: closed or closing now, and not pushed by the operation at C.
-  // An entry that closes while an operation at C meets its line is left out for one cycle,
-  // because whether that operation pushes it depends on the in-place decision. The drain at C
-  // still pushes whatever entry is oldest and closed by then.
+  // combining drain, offered from flops
+  // The request for the next cycle counts the entries that are certain to be closed then, which are
+  // those closed or closing now and not pushed by the operation at C. An entry that closes while an
+  // operation at C meets its line is left out for one cycle, because whether that operation pushes
+  // it depends on the in-place decision. The drain at C still pushes whatever entry is oldest and
+  // closed by then.
   localparam int unsigned DrainCountW = (CountW > InFlightW ? CountW : InFlightW) + 1;
 
   logic                         c_pushes_line;
@@ -517,8 +521,8 @@ module al1_cmb_ctrl
     perf_d.reduce_sent    = sent_valid_i && sent_entry_i.kind == LINK_REDUCE;
   end
 
-  // Register the events to keep the merge decision at C off the counter adders of the register
-  // block. The counters lag by one cycle.
+  // The events are registered to keep the merge decision at C off the counter adders of the
+  // register block, so these two counters lag the others by one cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       perf_q <= '0;

@@ -47,8 +47,9 @@ module al1_cmb_data
     if (write_valid_i) data_q[write_index_i] <= write_data_i;
   end
 
-  // Write data by link beat. The first beat comes from the entry, which is then copied into the
-  // staging register, so the entry is reused while the rest of the line is sent.
+  // write data by link beat
+  // The first beat comes from the entry, which is then copied into the staging register, so the
+  // entry is reused while the rest of the line is sent.
   always_comb begin
     logic [LinkBeats-1:0][LinkBits-1:0] beats;
     beats = wd_beat_i == '0 ? data_q[wd_slot] : stage_data_q;
