@@ -48,9 +48,9 @@ module al1_epoch_mgr
   localparam int unsigned CountW = $clog2(AcqDepth + 1);
   localparam int unsigned CplW = $bits(cpl_t);
 
-  // each advance owes Sets units of sweep debt and a visit pays VisitCredit units; the credit
+  // Each advance owes Sets units of sweep debt, and a visit pays VisitCredit units. The credit
   // leaves room for an advance that finds the debt just below the urgent level and for one more
-  // advance tagged by loads already past A, so every set is still visited within RetireAge advances
+  // advance tagged by loads already past A, so every set is visited within RetireAge advances.
   localparam int unsigned IdleDebt = Sets / 4;
   localparam int unsigned VisitBound = ((RetireAge - 1) * Sets + 1 - IdleDebt) / (Sets + 1);
   localparam int unsigned VisitCredit = VisitBound == 0 ? 1 : VisitBound;
@@ -265,8 +265,9 @@ module al1_epoch_mgr
 `endif
 
   // an acquire that finds the lane drained is on it in the next cycle
-  `AL1_ASSERT(AcqNextCycle, acq_push && acq_count == CountW'(acq_pop) |=> acq_cpl_valid_o &&
-              acq_cpl_o == $past(acq_push_cpl))
+  `AL1_ASSERT(AcqNextCycle,
+              acq_push && acq_count == CountW'(acq_pop) |=> acq_cpl_valid_o && acq_cpl_o == $past
+              (acq_push_cpl))
 
   // every acquire epoch stays younger than the retire threshold
   for (genvar w = 0; w < Waves; w++) begin : g_window

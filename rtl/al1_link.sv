@@ -289,7 +289,7 @@ module al1_link
     end
   end
 
-  // write-data beats; an entry whose data is still being computed is not read
+  // write-data beats, held while the entry's data is still being computed
   assign wd_send = !wd_empty && wd_credits_q != '0 && !wd_pending_i;
   assign wd_last = wd_beat_q == LinkBeatW'(LinkBeats - 1);
   assign wd_index_o = wd_head;
@@ -321,7 +321,7 @@ module al1_link
     if (wd_send && wd_head_src == DATA_CMB) wd_cmb_data_q <= wd_cmb_data_i;
   end
 
-  // A store path beat goes out straight from its ram, whose read takes the place of the
+  // A store path beat goes out straight from its RAM, whose read takes the place of the
   // output register.
   assign link_wd_data_o    = wd_from_wc_q ? wd_wc_data_i : wd_cmb_data_q;
 
@@ -405,8 +405,9 @@ module al1_link
   `AL1_ASSERT(WaitImpliesBusy, (write_wait_q & ~write_busy_q) == '0)
   `AL1_ASSERT_NEVER(TagFreeTwice, tag_free_i && ack_valid_o && ack_tag_o == write_tag(
                     tag_free_index_i) && !write_data_all[tag_free_index_i])
-  `AL1_ASSERT(WriteTagHandedOnce,
-              send && head_needs_tag |-> !write_busy_all[write_free_index] && !write_hold_all[write_free_index])
+  `AL1_ASSERT(
+      WriteTagHandedOnce,
+      send && head_needs_tag |-> !write_busy_all[write_free_index] && !write_hold_all[write_free_index])
 
 `ifndef SYNTHESIS
   // write tags handed out less those acknowledged or freed, against the busy bits

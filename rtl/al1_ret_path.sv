@@ -147,7 +147,7 @@ module al1_ret_path
   logic chosen_error;
   logic chosen_links;
 
-  // issue: the chosen head, popped and read when the read stage can take it
+  // issue of the chosen head, popped and read when the read stage can take it
   logic i_valid_q;
   entry_t i_entry_q;
   slot_t i_slot_q;
@@ -232,7 +232,7 @@ module al1_ret_path
     end
   end
 
-  // append to the wave list; a list whose last entry is popped in this cycle counts as empty
+  // append to the wave list, which counts as empty if its last entry is popped in this cycle
   assign app_list = list_of(app_wave_q);
   assign app_tail = list_tail_q[app_list];
   assign app_first = !list_busy_q[app_list] || (fire && i_list == app_list && !i_has_next_q);
@@ -248,8 +248,8 @@ module al1_ret_path
   assign merge_error = e_slot_valid_i && write_slot == merge_slot ? e_slot_error_i :
                        slot_error_q[merge_slot];
 
-  // Round-robin choice over the ready list heads, one cycle ahead of the pop. The successor of
-  // the head being issued counts as a head, so one wave can return on every cycle.
+  // round-robin choice over the ready list heads, one cycle ahead of the pop
+  // The successor of the head being issued counts as a head, so one wave can return on every cycle.
   assign choice = (entry_head_q | i_next_onehot_q) & entry_ready_q & ~i_onehot_q;
   assign choice_upper = choice & rr_upper_q;
   assign choose = |choice;
@@ -516,7 +516,7 @@ module al1_ret_path
       .wdata_i(e_slot_data_i)
   );
 
-  // read stage; the slot data stay on the RAM output until the next read
+  // read stage, with the slot data held on the RAM output until the next read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       r_valid_q <= 1'b0;

@@ -332,7 +332,7 @@ module al1_rsp_buf
     end
   end
 
-  // line states and credited beats; the line of a response that will fail is freed at once
+  // line states and credited beats, freed at once for a response that will fail
   assign fill_take = fill_valid_o && fill_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

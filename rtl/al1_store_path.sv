@@ -351,7 +351,7 @@ module al1_store_path
     end
   end
 
-  // entry data, one ram per link beat with a row per entry
+  // entry data, one RAM per link beat with a row per entry
   logic                                      data_write;
   logic       [   EntryW-1:0]                data_row;
   line_data_t                                data_line;
@@ -447,7 +447,6 @@ module al1_store_path
   end
 
   // entries written through by in-place atomics wait for their result
-
   assign through_slot = store_open ? free_slot : hit_slot;
 
   al1_fifo #(
@@ -482,7 +481,7 @@ module al1_store_path
 
   assign wd_pending_o = pending_q[wd_index_i[EntryW-1:0]];
 
-  // write data by link beat, the mask at once and the data from the ram a cycle later
+  // write data by link beat, the mask at once and the data from the RAM a cycle later
   always_comb begin
     logic [LinkBeats-1:0][LinkBytes-1:0] masks;
     masks = bytes_q[wd_index_i[EntryW-1:0]];
@@ -546,9 +545,10 @@ module al1_store_path
       .release_done_o (release_done)
   );
 
-  // Internal operations: invalidates, system releases, late drains, deferred flips, drains.
-  // An invalidate goes first because it needs no outbound queue place. Behind a system release
-  // waiting for one, it could wait on a queue whose head waits for the write tag it holds.
+  // Internal operations in order: invalidates, system releases, urgent drains, deferred flips,
+  // other drains. An invalidate goes first because it needs no outbound queue place. Behind a
+  // system release waiting for one, it could wait on a queue whose head waits for the write tag
+  // it holds.
   assign drain_valid  = closed_count > CountW'(drains_q);
   assign drain_urgent = |is_stale || free_count <= reserved_q;
 

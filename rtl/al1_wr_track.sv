@@ -606,7 +606,7 @@ module al1_wr_track
 
   // Stage A takes an invalidate at once, so each one is admitted in the cycle after its push,
   // four cycles after its acknowledgement beat arrived (five when it waited behind a cut-off
-  // atomic). The interface bound on loads after a failed write rests on this.
+  // atomic). The cycle count after which a load no longer sees a failed write rests on this.
   `AL1_ASSERT(InvalNextCycle, inval_push |=> inval_ready_i && inval_tag_o == $past(ack_index_q))
 
   `AL1_ASSERT_NEVER(RelflipReadyIdle, relflip_ready_i && !relflip_valid_o)
@@ -624,14 +624,14 @@ module al1_wr_track
   `AL1_ASSERT_INIT(InvalTakesBackToBack, InvalDepth >= 2)
 
 `ifndef SYNTHESIS
-  // Release completion bound. Every release counts the cycles since it reached C, and its count
-  // restarts while it or an earlier release of its wave waits on a write. A deferred release waits
-  // on no write of its own before its flip, so a wave that keeps writing cannot hold the flip off
-  // unseen. A system release waits on its own message until the acknowledgement. Cycles in which
-  // a finished release of the wave waits for the lane, or its deferred flip waits at A, are not
-  // counted, because other waves and the front side set them. The longest case is a drain on the
-  // last acknowledgement with a full queue of deferred releases behind it, which leave one per
-  // cycle after their shared flip.
+  // release completion bound
+  // Every release counts the cycles since it reached C, and its count restarts while it or an
+  // earlier release of its wave waits on a write. A deferred release waits on no write of its own
+  // before its flip, so a wave that keeps writing cannot hold the flip off unseen. A system release
+  // waits on its own message until the acknowledgement. Cycles in which a finished release of the
+  // wave waits for the lane, or its deferred flip waits at A, are not counted, because other waves
+  // and the front side set them. The longest case is a drain on the last acknowledgement with a
+  // full queue of deferred releases behind it, which leave one per cycle after their shared flip.
   localparam int unsigned ReleaseBound = RelQueueDepth + 4;
   localparam int unsigned WaitW = $clog2(ReleaseBound + 2);
 
