@@ -118,7 +118,6 @@ module al1_tag_pipe
   /* verilator lint_on UNUSEDSIGNAL */
 
   // stage A
-
   function automatic logic whole_words(byte_mask_t mask);
     logic ok;
     ok = 1'b1;
@@ -230,7 +229,7 @@ module al1_tag_pipe
       (bank_busy_q & front_slots) == '0 &&
       !(need_line && front_held);
 
-  // an urgent sweep goes ahead of loads and stores only, so an acquire never waits for it
+  // an urgent sweep goes ahead of loads, stores and atomics only, so an acquire never waits for it
   assign front_yields = req_i.op inside {OP_LOAD, OP_STORE, OP_ATOMIC};
 
   assign fill_ok = fill_valid_i && (bank_busy_q & ReadSlots) == '0 && !fill_held;
@@ -354,7 +353,6 @@ module al1_tag_pipe
   end
 
   // stage T
-
   logic                                t_valid_q;
   pipe_op_t                            t_op_q;
   line_data_t                          t_data_q;
@@ -466,7 +464,6 @@ module al1_tag_pipe
   assign t_op_o      = t_op_q;
 
   // stage C
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c_valid_q <= 1'b0;
@@ -697,7 +694,6 @@ module al1_tag_pipe
   assign unused_inputs = ^{store_int_i.set, sweep_i, cur_epoch_i, c_wave_epoch_i, c_fill_epoch_i};
 
   // assertions
-
   `AL1_ASSERT_INIT(RetireAgeLegal, EpochW >= 4 && EpochW <= MaxEpochW)
   `AL1_ASSERT_INIT(SetsFit, Sets >= 2 && Sets <= MaxSets && (Sets & (Sets - 1)) == 0)
   `AL1_ASSERT_INIT(WaysFit, Ways >= 2 && Ways <= MaxWays)
