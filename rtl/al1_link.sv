@@ -121,8 +121,8 @@ module al1_link
   logic        [            TagSpace-1:0] write_hold_all;
 
   // write data
-  logic        [            LinkIdxW-1:0] wd_head;
-  data_src_e                              wd_head_src;
+  logic        [            LinkIdxW-1:0] wd_head_q;
+  data_src_e                              wd_head_src_q;
   logic                                   wd_head_valid_q;
   logic                                   wd_push;
   logic                                   wd_pop;
@@ -281,23 +281,23 @@ module al1_link
 
   always_ff @(posedge clk_i) begin
     if (wd_queue_pop) begin
-      wd_head     <= wd_queue_head;
-      wd_head_src <= wd_queue_head_src;
+      wd_head_q     <= wd_queue_head;
+      wd_head_src_q <= wd_queue_head_src;
     end else if (wd_head_load && wd_push) begin
-      wd_head     <= head.index;
-      wd_head_src <= head.data_src;
+      wd_head_q     <= head.index;
+      wd_head_src_q <= head.data_src;
     end
   end
 
   // write-data beats, held while the entry's data is still being computed
   assign wd_send = !wd_empty && wd_credits_q != '0 && !wd_pending_i;
   assign wd_last = wd_beat_q == LinkBeatW'(LinkBeats - 1);
-  assign wd_index_o = wd_head;
-  assign wd_src_o = wd_head_src;
+  assign wd_index_o = wd_head_q;
+  assign wd_src_o = wd_head_src_q;
   assign wd_take_o = wd_send;
   assign wd_beat_o = wd_beat_q;
   assign wd_done_o = wd_send && wd_last;
-  assign wd_done_index_o = wd_head;
+  assign wd_done_index_o = wd_head_q;
   assign wd_credits_d = wd_credits_q + WdCreditW'(link_wd_credit_i) - WdCreditW'(wd_send);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -314,11 +314,11 @@ module al1_link
 
   always_ff @(posedge clk_i) begin
     if (wd_send) begin
-      wd_from_wc_q   <= wd_head_src == DATA_WC;
+      wd_from_wc_q   <= wd_head_src_q == DATA_WC;
       link_wd_mask_o <= wd_mask_i;
       link_wd_last_o <= wd_last;
     end
-    if (wd_send && wd_head_src == DATA_CMB) wd_cmb_data_q <= wd_cmb_data_i;
+    if (wd_send && wd_head_src_q == DATA_CMB) wd_cmb_data_q <= wd_cmb_data_i;
   end
 
   // A store path beat goes out straight from its RAM, whose read takes the place of the

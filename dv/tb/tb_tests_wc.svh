@@ -17,8 +17,8 @@ longint wc_stage_holds = 0;
 `ifndef AL1_GATES
 always @(posedge clk) begin
   if (rst_n && u_dut.u_store_path.through_done && !u_dut.u_link.wd_empty &&
-      u_dut.u_link.wd_credits_q != 0 && u_dut.u_link.wd_head_src == DATA_WC &&
-      32'(u_dut.u_store_path.through_head) == 32'(u_dut.u_link.wd_head) &&
+      u_dut.u_link.wd_credits_q != 0 && u_dut.u_link.wd_head_src_q == DATA_WC &&
+      32'(u_dut.u_store_path.through_head) == 32'(u_dut.u_link.wd_head_q) &&
       !u_dut.u_link.wd_send) begin
     wc_stage_holds++;
   end
