@@ -288,15 +288,4 @@ package al1_pkg;
     return lanes;
   endfunction
 
-  // modular epoch age, exact while every live epoch is within half the range
-  function automatic logic [MaxEpochW-1:0] epoch_age(
-      logic [MaxEpochW-1:0] current, logic [MaxEpochW-1:0] epoch, int unsigned width);
-    logic [MaxEpochW-1:0] diff;
-    diff = current - epoch;
-    for (int unsigned b = 0; b < MaxEpochW; b++) begin
-      if (b >= width) diff[b] = 1'b0;
-    end
-    return diff;
-  endfunction
-
 endpackage
