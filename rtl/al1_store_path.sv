@@ -94,6 +94,8 @@ module al1_store_path
   localparam int unsigned BeatW = LinkBeats > 1 ? $clog2(LinkBeats) : 1;
   localparam int unsigned AgeW = 16;
   localparam int unsigned InFlightW = 3;
+  localparam int unsigned WriteThroughDepth = 4;
+  localparam int unsigned WriteThroughCountW = $clog2(WriteThroughDepth + 1);
 
   typedef enum logic [1:0] {
     WC_FREE   = 2'd0,
@@ -326,13 +328,13 @@ module al1_store_path
   end
 
   // entries written through by in-place atomics
-  logic [   EntryW-1:0] through_head;
-  logic [   EntryW-1:0] through_slot;
-  logic [WcEntries-1:0] pending_q;
-  logic                 through_full;
-  logic                 through_empty;
-  logic [          2:0] through_count_unused;
-  logic                 through_done;
+  logic [            EntryW-1:0] through_head;
+  logic [            EntryW-1:0] through_slot;
+  logic [         WcEntries-1:0] pending_q;
+  logic                          through_full;
+  logic                          through_empty;
+  logic [WriteThroughCountW-1:0] through_count_unused;
+  logic                          through_done;
 
   // entry payload
   always_ff @(posedge clk_i) begin
@@ -450,7 +452,7 @@ module al1_store_path
   assign through_slot = store_open ? free_slot : hit_slot;
 
   al1_fifo #(
-      .Depth(4),
+      .Depth(WriteThroughDepth),
       .Width(EntryW)
   ) u_through (
       .clk_i,
