@@ -100,12 +100,12 @@ module al1_rsp_buf
   logic                                                       lost_push;
 
   // assembly of the response in progress
-  logic                                                       asm_active_q;
-  link_tag_t                                                  asm_tag_q;
-  rsp_idx_t                                                   asm_line_q;
-  logic        [  LinkBeatW-1:0]                              asm_next_q;
-  logic                                                       asm_error_q;
-  logic                                                       asm_write;
+  logic                                                       assembly_active_q;
+  link_tag_t                                                  assembly_tag_q;
+  rsp_idx_t                                                   assembly_line_q;
+  logic        [  LinkBeatW-1:0]                              assembly_next_q;
+  logic                                                       assembly_error_q;
+  logic                                                       assembly_write;
 
   // acknowledgement held back one cycle behind the acknowledgement of a cut-off atomic
   logic                                                       defer_valid_q;
@@ -136,7 +136,7 @@ module al1_rsp_buf
   logic                                                       idle;
   logic                                                       known;
   logic                                                       start;
-  logic                                                       cont;
+  logic                                                       continues;
   logic                                                       stray_beat;
   logic                                                       ack_ok;
   logic                                                       accept;
@@ -251,19 +251,20 @@ module al1_rsp_buf
   // Every line that completes then holds the credits of all its beats, so a beat 0 within the
   // credits always finds a free line.
   always_comb begin
-    same_tag = in_q.tag == asm_tag_q;
-    cont = in_valid_q && is_data && asm_active_q && same_tag && in_q.beat == asm_next_q;
-    abort = in_valid_q && asm_active_q && credited && !cont;
-    abort_real = abort && asm_line_q != NoLine;
-    shed = cont && !credited && asm_line_q != NoLine;
-    idle = !asm_active_q || abort;
+    same_tag = in_q.tag == assembly_tag_q;
+    continues = in_valid_q && is_data && assembly_active_q && same_tag
+        && in_q.beat == assembly_next_q;
+    abort = in_valid_q && assembly_active_q && credited && !continues;
+    abort_real = abort && assembly_line_q != NoLine;
+    shed = continues && !credited && assembly_line_q != NoLine;
+    idle = !assembly_active_q || abort;
     known = tag_known && !(abort && same_tag);
-    asm_write = asm_tag_q[LinkTagW-1];
+    assembly_write = assembly_tag_q[LinkTagW-1];
 
     start = 1'b0;
     stray_beat = 1'b0;
     ack_ok = 1'b0;
-    beat_line = asm_line_q;
+    beat_line = assembly_line_q;
     if (in_valid_q) begin
       if (!is_data) begin
         ack_ok = known;
@@ -274,7 +275,7 @@ module al1_rsp_buf
         if (credited && real_free) begin
           beat_line = real_free_line;
         end else if (credited && abort_real) begin
-          beat_line = asm_line_q;
+          beat_line = assembly_line_q;
         end else begin
           beat_line = NoLine;
         end
@@ -282,31 +283,31 @@ module al1_rsp_buf
         beat_line = NoLine;
       end
     end
-    accept = start || cont;
+    accept = start || continues;
     complete = accept && is_last;
     complete_real = complete && beat_line != NoLine;
     drop = in_valid_q && !accept && !ack_ok;
     beat_error = in_q.error || in_over_q || beat_line == NoLine;
-    complete_error = (cont && asm_error_q) || beat_error;
+    complete_error = (continues && assembly_error_q) || beat_error;
     write_beat = accept && credited && beat_line != NoLine;
   end
 
   // assembly state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      asm_active_q <= 1'b0;
-      asm_tag_q    <= '0;
-      asm_line_q   <= '0;
-      asm_next_q   <= '0;
-      asm_error_q  <= 1'b0;
+      assembly_active_q <= 1'b0;
+      assembly_tag_q    <= '0;
+      assembly_line_q   <= '0;
+      assembly_next_q   <= '0;
+      assembly_error_q  <= 1'b0;
     end else if (accept) begin
-      asm_active_q <= !complete;
-      asm_tag_q    <= in_q.tag;
-      asm_line_q   <= beat_line;
-      asm_next_q   <= in_q.beat + 1'b1;
-      asm_error_q  <= (cont && asm_error_q) || beat_error;
+      assembly_active_q <= !complete;
+      assembly_tag_q    <= in_q.tag;
+      assembly_line_q   <= beat_line;
+      assembly_next_q   <= in_q.beat + 1'b1;
+      assembly_error_q  <= (continues && assembly_error_q) || beat_error;
     end else if (abort) begin
-      asm_active_q <= 1'b0;
+      assembly_active_q <= 1'b0;
     end
   end
 
@@ -348,7 +349,7 @@ module al1_rsp_buf
           credited_q[l] <= '0;
         end
         if (fill_take && fill_o.line == rsp_idx_t'(l)) state_q[l] <= LINE_ISSUED;
-        if ((abort_real || shed) && asm_line_q == rsp_idx_t'(l)) begin
+        if ((abort_real || shed) && assembly_line_q == rsp_idx_t'(l)) begin
           state_q[l] <= LINE_FREE;
           credited_q[l] <= '0;
         end
@@ -362,7 +363,7 @@ module al1_rsp_buf
 
   // responses without a line
   assign lost_set = abort || (complete && !complete_real);
-  assign lost_set_tag = abort ? asm_tag_q : in_q.tag;
+  assign lost_set_tag = abort ? assembly_tag_q : in_q.tag;
 
   always_comb begin
     lost_any  = 1'b0;
@@ -457,7 +458,7 @@ module al1_rsp_buf
   assign rsp_done_o = complete || ack_ok;
   assign rsp_done_tag_o = in_q.tag;
   assign rsp_abort_o = abort;
-  assign rsp_abort_tag_o = asm_tag_q;
+  assign rsp_abort_tag_o = assembly_tag_q;
 
   // credit return, one per cycle
   always_comb begin
@@ -465,7 +466,7 @@ module al1_rsp_buf
     cut_credits  = '0;
     for (int unsigned l = 0; l < RspLines; l++) begin
       if (d_rsp_free_i && d_rsp_line_i == rsp_idx_t'(l)) free_credits = credited_q[l];
-      if ((abort_real || shed) && asm_line_q == rsp_idx_t'(l)) cut_credits = credited_q[l];
+      if ((abort_real || shed) && assembly_line_q == rsp_idx_t'(l)) cut_credits = credited_q[l];
     end
   end
 
@@ -483,7 +484,7 @@ module al1_rsp_buf
   // deferred register, which is empty again by the next data beat.
   assign beat_ack = ack_ok || (complete && tag_write);
   assign beat_ack_error = ack_ok ? in_q.error || in_over_q : complete_error;
-  assign abort_ack = abort && asm_write;
+  assign abort_ack = abort && assembly_write;
 
   always_comb begin
     emit_valid = defer_valid_q || abort_ack || beat_ack;
@@ -491,7 +492,7 @@ module al1_rsp_buf
       emit_tag   = defer_tag_q;
       emit_error = defer_error_q;
     end else if (abort_ack) begin
-      emit_tag   = asm_tag_q;
+      emit_tag   = assembly_tag_q;
       emit_error = 1'b1;
     end else begin
       emit_tag   = in_q.tag;
@@ -501,7 +502,7 @@ module al1_rsp_buf
 
   // error events
   always_comb begin
-    abort_err_d = '{valid: abort, cause: ERR_LINK_BEAT, located: 1'b1, tag: asm_tag_q};
+    abort_err_d = '{valid: abort, cause: ERR_LINK_BEAT, located: 1'b1, tag: assembly_tag_q};
     beat_err_d  = '{valid: 1'b0, cause: ERR_NONE, located: 1'b0, tag: '0};
     if (in_valid_q) begin
       beat_err_d.tag = in_q.tag;
@@ -620,15 +621,16 @@ module al1_rsp_buf
 `endif
 
   // assembly
-  `AL1_ASSERT(AssemblyLineFilling,
-              asm_active_q && asm_line_q != NoLine |-> state_q[asm_line_q] == LINE_FILLING)
+  `AL1_ASSERT(
+      AssemblyLineFilling,
+      assembly_active_q && assembly_line_q != NoLine |-> state_q[assembly_line_q] == LINE_FILLING)
   `AL1_ASSERT(DoneTagKnown, rsp_done_o |-> !$isunknown(rsp_done_tag_o))
   `AL1_ASSERT_NEVER(DoneWithAbortTag,
                     rsp_done_o && rsp_abort_o && rsp_done_tag_o == rsp_abort_tag_o)
   `AL1_ASSERT_NEVER(AbortWithCompletion, abort && complete)
   `AL1_ASSERT_NEVER(DeferredWithAbortAck, defer_valid_q && abort_ack)
-  `AL1_ASSERT(DeferredOnlyWhenIdle, defer_valid_q |-> !asm_active_q)
-  `AL1_ASSERT(AbortLineFilling, abort_real || shed |-> state_q[asm_line_q] == LINE_FILLING)
+  `AL1_ASSERT(DeferredOnlyWhenIdle, defer_valid_q |-> !assembly_active_q)
+  `AL1_ASSERT(AbortLineFilling, abort_real || shed |-> state_q[assembly_line_q] == LINE_FILLING)
   `AL1_ASSERT(CreditedStartHasLine, start && credited |-> beat_line != NoLine)
   `AL1_ASSERT(LineHoldsEveryCredit,
               complete_real |-> 32'(credited_q[beat_line]) + 1 == LinkBeats && credited)

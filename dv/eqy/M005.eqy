@@ -11,8 +11,8 @@ prep -top al1_rsp_buf
 sim -clock clk_i -resetn rst_ni -rstlen 1 -n 1 -w
 
 [match *]
-gold-nomatch asm_*
-gold-nomatch cont
+gold-nomatch assembly_*
+gold-nomatch continues
 
 [strategy pdr]
 use sby
