@@ -57,7 +57,8 @@ module al1_wr_track
   localparam int unsigned CountMax = WcEntries + CmbEntries + WriteTags;
   localparam int unsigned CountW = $clog2(CountMax + 1);
   localparam int unsigned TagIdxW = WriteTags > 1 ? $clog2(WriteTags) : 1;
-  localparam int unsigned OccW = $clog2(RelQueueDepth + 1);
+  localparam int unsigned Phases = 2;
+  localparam int unsigned OccupancyW = $clog2(RelQueueDepth + 1);
   localparam int unsigned SlotW = RelQueueDepth > 1 ? $clog2(RelQueueDepth) : 1;
   localparam int unsigned WaveIdxW = Waves > 1 ? $clog2(Waves) : 1;
   localparam int unsigned Lanes = Waves + 1;
@@ -129,22 +130,22 @@ module al1_wr_track
   // per-wave state
   logic       [               Waves-1:0] phase_q;
   logic       [               Waves-1:0] phase_d;
-  logic       [              CountW-1:0] count_q            [Waves] [            2];
-  logic       [              CountW-1:0] count_d            [Waves] [            2];
-  logic       [               Waves-1:0] count_zero         [    2];
+  logic       [              CountW-1:0] count_q            [ Waves] [       Phases];
+  logic       [              CountW-1:0] count_d            [ Waves] [       Phases];
+  logic       [               Waves-1:0] count_zero         [Phases];
   logic       [               Waves-1:0] err_q;
   logic       [               Waves-1:0] err_d;
   logic       [               Waves-1:0] flip;
   logic       [               Waves-1:0] relflip_busy_q;
-  logic       [                OccW-1:0] occ_q              [Waves];
-  logic       [                OccW-1:0] occ_d              [Waves];
-  rel_entry_t                            rel_q              [Waves] [RelQueueDepth];
-  rel_entry_t                            rel_d              [Waves] [RelQueueDepth];
+  logic       [          OccupancyW-1:0] occupancy_q        [ Waves];
+  logic       [          OccupancyW-1:0] occupancy_d        [ Waves];
+  rel_entry_t                            rel_q              [ Waves] [RelQueueDepth];
+  rel_entry_t                            rel_d              [ Waves] [RelQueueDepth];
 
   // per-wave views of the release queue
   logic       [               Waves-1:0] pending;
-  logic       [               SlotW-1:0] work_slot          [Waves];
-  logic       [               SlotW-1:0] tail_slot          [Waves];
+  logic       [               SlotW-1:0] work_slot          [ Waves];
+  logic       [               SlotW-1:0] tail_slot          [ Waves];
   logic       [               Waves-1:0] head_done;
   logic       [               Waves-1:0] relflip_want;
   logic       [               Waves-1:0] sysrel_want;
@@ -214,7 +215,7 @@ module al1_wr_track
       end
       head_done[w] = rel_q[w][0].valid && rel_q[w][0].state == REL_DONE;
     end
-    for (int unsigned p = 0; p < 2; p++) begin
+    for (int unsigned p = 0; p < Phases; p++) begin
       for (int unsigned w = 0; w < Waves; w++) begin
         count_zero[p][w] = count_q[w][p] == '0;
       end
@@ -335,7 +336,7 @@ module al1_wr_track
       // outstanding counters per phase
       // The join comes after the in-place decision at C, late in the cycle, so both next counts
       // are formed ahead of it and the join only selects one.
-      for (int unsigned p = 0; p < 2; p++) begin
+      for (int unsigned p = 0; p < Phases; p++) begin
         logic              inc;
         logic              dec;
         logic [CountW-1:0] count_held;
@@ -352,8 +353,8 @@ module al1_wr_track
       err_d[w] = (err_q[w] && !report[w]) || (ack_write && ack_error_q && ack_rec.waves[w]);
 
       // reservations, released when the completion is accepted
-      occ_d[w] = occ_q[w] + OccW'(a_rel_take_i && a_rel_wave_i == wave_t'(w))
-          - OccW'(lane_fire && rel_cpl_o.wave == wave_t'(w));
+      occupancy_d[w] = occupancy_q[w] + OccupancyW'(a_rel_take_i && a_rel_wave_i == wave_t'(w))
+          - OccupancyW'(lane_fire && rel_cpl_o.wave == wave_t'(w));
     end
   end
 
@@ -363,18 +364,18 @@ module al1_wr_track
       relflip_busy_q <= '0;
       err_q <= '0;
       for (int unsigned w = 0; w < Waves; w++) begin
-        count_q[w][0] <= '0;
-        count_q[w][1] <= '0;
-        occ_q[w] <= '0;
+        count_q[w][0]  <= '0;
+        count_q[w][1]  <= '0;
+        occupancy_q[w] <= '0;
         for (int unsigned i = 0; i < RelQueueDepth; i++) rel_q[w][i] <= '0;
       end
     end else begin
       phase_q <= phase_d;
       err_q   <= err_d;
       for (int unsigned w = 0; w < Waves; w++) begin
-        count_q[w][0] <= count_d[w][0];
-        count_q[w][1] <= count_d[w][1];
-        occ_q[w] <= occ_d[w];
+        count_q[w][0]  <= count_d[w][0];
+        count_q[w][1]  <= count_d[w][1];
+        occupancy_q[w] <= occupancy_d[w];
         for (int unsigned i = 0; i < RelQueueDepth; i++) rel_q[w][i] <= rel_d[w][i];
         if (relflip_admit[w]) relflip_busy_q[w] <= 1'b1;
         else if (c_relflip && c_wave_hit[w]) relflip_busy_q[w] <= 1'b0;
@@ -452,10 +453,10 @@ module al1_wr_track
 
   // releases from waves outside the build complete with an error, in order
   if (Waves < MaxWaves) begin : g_stray
-    logic [OccW-1:0] stray_occ_q;
-    logic [OccW-1:0] stray_count_unused;
-    logic            stray_take;
-    logic            stray_done;
+    logic [OccupancyW-1:0] stray_occupancy_q;
+    logic [OccupancyW-1:0] stray_count_unused;
+    logic                  stray_take;
+    logic                  stray_done;
 
     assign stray_push = c_release && !c_wave_in_range;
     assign stray_take = a_rel_take_i && 32'(a_rel_wave_i) >= Waves;
@@ -477,20 +478,26 @@ module al1_wr_track
     );
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) stray_occ_q <= '0;
-      else stray_occ_q <= stray_occ_q + OccW'(stray_take) - OccW'(stray_done);
+      if (!rst_ni) begin
+        stray_occupancy_q <= '0;
+      end else begin
+        stray_occupancy_q <= stray_occupancy_q + OccupancyW'(stray_take) - OccupancyW'(stray_done);
+      end
     end
 
     always_comb begin
       rel_full_o = '1;
-      for (int unsigned w = 0; w < Waves; w++) rel_full_o[w] = occ_q[w] >= OccW'(RelQueueDepth);
+      for (int unsigned w = 0; w < Waves; w++) begin
+        rel_full_o[w] = occupancy_q[w] >= OccupancyW'(RelQueueDepth);
+      end
       for (int unsigned w = Waves; w < MaxWaves; w++) begin
-        rel_full_o[w] = stray_occ_q >= OccW'(RelQueueDepth);
+        rel_full_o[w] = stray_occupancy_q >= OccupancyW'(RelQueueDepth);
       end
     end
 
     `AL1_ASSERT_NEVER(StrayOverflow, stray_push && stray_full)
-    `AL1_ASSERT_NEVER(StrayTakeWhenFull, stray_take && stray_occ_q >= OccW'(RelQueueDepth))
+    `AL1_ASSERT_NEVER(StrayTakeWhenFull,
+                      stray_take && stray_occupancy_q >= OccupancyW'(RelQueueDepth))
   end else begin : g_no_stray
     logic unused_stray;
     assign stray_full   = 1'b1;
@@ -499,7 +506,9 @@ module al1_wr_track
     assign stray_push   = 1'b0;
     assign unused_stray = ^{stray_pop, stray_full, stray_push};
     always_comb begin
-      for (int unsigned w = 0; w < MaxWaves; w++) rel_full_o[w] = occ_q[w] >= OccW'(RelQueueDepth);
+      for (int unsigned w = 0; w < MaxWaves; w++) begin
+        rel_full_o[w] = occupancy_q[w] >= OccupancyW'(RelQueueDepth);
+      end
     end
   end
 
@@ -555,7 +564,7 @@ module al1_wr_track
   logic [Waves-1:0] count_overflow;
   logic [Waves-1:0] flip_undrained;
   logic [Waves-1:0] queue_overflow;
-  logic [Waves-1:0] occ_bad;
+  logic [Waves-1:0] occupancy_bad;
   logic [Waves-1:0] relflip_stray;
   logic [Waves-1:0] sysrel_stray;
   logic [Waves-1:0] ack_stray;
@@ -567,7 +576,7 @@ module al1_wr_track
       work_state = rel_q[w][work_slot[w]].state;
       count_underflow[w] = 1'b0;
       count_overflow[w] = 1'b0;
-      for (int unsigned p = 0; p < 2; p++) begin
+      for (int unsigned p = 0; p < Phases; p++) begin
         logic inc;
         logic dec;
         inc = c_join_i && c_wave_hit[w] && phase_q[w] == p[0];
@@ -578,8 +587,8 @@ module al1_wr_track
       flip_undrained[w] = flip[w] && !count_zero[!phase_q[w]][w];
       queue_overflow[w] = c_release && c_wave_hit[w] && c_wave_in_range
           && rel_q[w][RelQueueDepth-1].valid;
-      occ_bad[w] = occ_q[w] > OccW'(RelQueueDepth)
-          || (a_rel_take_i && a_rel_wave_i == wave_t'(w) && occ_q[w] >= OccW'(RelQueueDepth));
+      occupancy_bad[w] = occupancy_q[w] > OccupancyW'(RelQueueDepth) || (a_rel_take_i
+          && a_rel_wave_i == wave_t'(w) && occupancy_q[w] >= OccupancyW'(RelQueueDepth));
       relflip_stray[w] = c_relflip && c_wave_hit[w] && !(pending[w] && work_state == REL_DEFER);
       sysrel_stray[w] = c_sysrel && c_wave_hit[w] && !(pending[w] && work_state == REL_SYS_ISSUED);
       ack_stray[w] = ack_sysrel && ack_rec.waves[w] && !(pending[w] && work_state == REL_SYS_ACK);
@@ -597,7 +606,7 @@ module al1_wr_track
   `AL1_ASSERT_NEVER(CountOverflow, |count_overflow)
   `AL1_ASSERT_NEVER(FlipBeforeDrain, |flip_undrained)
   `AL1_ASSERT_NEVER(ReleaseQueueOverflow, |queue_overflow)
-  `AL1_ASSERT_NEVER(ReservationBroken, |occ_bad)
+  `AL1_ASSERT_NEVER(ReservationBroken, |occupancy_bad)
   `AL1_ASSERT_NEVER(RelflipWithoutDeferred, |relflip_stray)
   `AL1_ASSERT_NEVER(SysrelOutOfTurn, |sysrel_stray)
   `AL1_ASSERT_NEVER(SysrelAckOutOfTurn, |ack_stray)
