@@ -50,14 +50,14 @@ module al1_mshr
   localparam int unsigned CountW = $clog2(Mshrs + 1);
   localparam int unsigned RetireAge = 1 << (EpochW - 2);
 
-  typedef logic [EpochW-1:0] age_t;
+  typedef logic [EpochW-1:0] epoch_w_t;
   typedef logic [IdxW-1:0] idx_t;
 
   // entries
   logic       [ Mshrs-1:0] valid_q;
   logic       [ Mshrs-1:0] open_q;
   line_addr_t [ Mshrs-1:0] line_q;
-  age_t       [ Mshrs-1:0] epoch_q;
+  epoch_w_t   [ Mshrs-1:0] epoch_q;
   ret_idx_t   [ Mshrs-1:0] slot_q;
 
   logic       [CountW-1:0] free_count_q;
@@ -71,7 +71,7 @@ module al1_mshr
   logic     [Mshrs-1:0] t_match;
   logic                 t_any;
   idx_t                 t_index;
-  age_t                 t_epoch;
+  epoch_w_t             t_epoch;
   ret_idx_t             t_slot;
 
   always_comb begin
@@ -93,12 +93,12 @@ module al1_mshr
   // T results and the commit record of the allocation one op ahead
   logic     c_any_q;
   idx_t     c_index_q;
-  age_t     c_epoch_q;
+  epoch_w_t c_epoch_q;
   ret_idx_t c_slot_q;
   logic     c_same_line_q;
   logic     rec_alloc_q;
   idx_t     rec_index_q;
-  age_t     rec_epoch_q;
+  epoch_w_t rec_epoch_q;
   ret_idx_t rec_slot_q;
 
   always_ff @(posedge clk_i) begin
@@ -119,16 +119,16 @@ module al1_mshr
   logic     c_sys_acquire;
   logic     match;
   idx_t     match_index;
-  age_t     match_epoch;
+  epoch_w_t match_epoch;
   ret_idx_t match_slot;
-  age_t     match_age;
-  age_t     wave_age;
+  epoch_w_t match_age;
+  epoch_w_t wave_age;
   logic     merge;
   logic     alloc;
   logic     close_match;
   idx_t     alloc_index;
   idx_t     fill_index;
-  age_t     retire_epoch;
+  epoch_w_t retire_epoch;
 
   assign c_front = c_valid_i && c_op_i.src == SRC_FRONT && !c_op_i.illegal;
   assign c_load = c_front && c_op_i.op == OP_LOAD;
@@ -158,7 +158,7 @@ module al1_mshr
   assign alloc = c_miss && !merge;
   assign close_match = match && (alloc || c_write);
   assign fill_index = idx_t'(c_op_i.link_index);
-  assign retire_epoch = cur_epoch_i[EpochW-1:0] + 1'b1 - age_t'(RetireAge);
+  assign retire_epoch = cur_epoch_i[EpochW-1:0] + 1'b1 - epoch_w_t'(RetireAge);
 
   // lowest free entry, found by a balanced tree
   localparam int unsigned TreeLeaves = 1 << IdxW;
@@ -292,8 +292,9 @@ module al1_mshr
 
   // an open entry is always younger than the retire threshold
   for (genvar k = 0; k < Mshrs; k++) begin : g_window
-    `AL1_ASSERT(OpenEntryInWindow,
-                open_q[k] |-> age_t'(cur_epoch_i[EpochW-1:0] - epoch_q[k]) < age_t'(RetireAge))
+    `AL1_ASSERT(
+        OpenEntryInWindow,
+        open_q[k] |-> epoch_w_t'(cur_epoch_i[EpochW-1:0] - epoch_q[k]) < epoch_w_t'(RetireAge))
   end
 
 endmodule
