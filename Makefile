@@ -256,11 +256,13 @@ check-flow:
 # Every row of dv/mutants.tsv and dv/planted_faults.tsv runs against its test in a copy of the
 # repository under build/.
 # One testbench per kind is built with all of its faults, each one selected by +mutant=<id>.
+# MUTANTS="M017 M028" runs only the rows named.
+MUTANTS ?=
 mutants:
 	@MUTANT_DIR=$(abspath $(BUILD_DIR)/mutants) JOBS=$(JOBS) SEED=$(SEED) TEST_TIMEOUT=$(TEST_TIMEOUT) \
-	  SIM_FLAGS='$(SIM_BASE_FLAGS)' python3 scripts/mutants.py run
+	  SIM_FLAGS='$(SIM_BASE_FLAGS)' python3 scripts/mutants.py run $(MUTANTS)
 
-# eqy proofs of the mutants in dv/eqy that no test can kill
+# equivalence proofs (eqy scripts and sby miters) of the mutants in dv/eqy that no test can kill
 equiv:
 	@MUTANT_DIR=$(abspath $(BUILD_DIR)/mutants) python3 scripts/mutants.py prove
 

@@ -452,19 +452,41 @@ def listed(path):
     return entries
 
 
+def proof_of(mutant):
+    """The row's proof in dv/eqy: an eqy script, or an sby miter where inputs must be assumed."""
+    found = [PROOFS / f"{mutant}.{kind}" for kind in ("eqy", "sby")]
+    found = [path for path in found if path.exists()]
+    if len(found) > 1:
+        fail(f"{mutant} has both an eqy and an sby proof in {PROOFS}")
+    return found[0] if found else None
+
+
 def prove(row, index):
-    """Run the row's equivalence proof: dv/eqy/<id>.eqy, gold in gold/, mutant in gate/."""
-    script = PROOFS / f"{row['id']}.eqy"
+    """Run the row's proof, with the original RTL in gold/ and the mutated RTL in gate/."""
+    script = proof_of(row["id"])
     place = WORK / "eqy" / row["id"]
     shutil.rmtree(place, ignore_errors=True)
     place.mkdir(parents=True)
     for side in ("gold", "gate"):
         shutil.copytree(ROOT / "rtl", place / side / "rtl")
     edit_lines(place / "gate", {row["file"]: {index: row["new"]}})
+    if script.suffix == ".sby":
+        # a miter reads both units into one design, so the mutated one is renamed
+        mutated = place / "gate" / row["file"]
+        stem = Path(row["file"]).stem
+        text, renamed = re.subn(rf"^module {stem}\b", f"module {stem}_mutant", mutated.read_text(),
+                                flags=re.M)
+        if renamed != 1:
+            return "proof failed"
+        mutated.write_text(text)
+        for folder in ("eqy", "formal"):
+            shutil.copytree(ROOT / "dv" / folder, place / "dv" / folder)
+        command = ["sby", "-f", "-d", "run", str(script)]
+    else:
+        command = ["eqy", "-f", "-j", str(max(1, JOBS // 4)), "-d", "run", str(script)]
     try:
-        status = subprocess.run(["eqy", "-f", "-j", str(max(1, JOBS // 4)), "-d", "run", str(script)], cwd=place,
-                                stdout=(place / "eqy.log").open("w"), stderr=subprocess.STDOUT,
-                                timeout=PROOF_LIMIT).returncode
+        status = subprocess.run(command, cwd=place, stdout=(place / "proof.log").open("w"),
+                                stderr=subprocess.STDOUT, timeout=PROOF_LIMIT).returncode
     except subprocess.TimeoutExpired:
         return "proof timed out"
     if status == 0 and (place / "run" / "PASS").exists():
@@ -543,7 +565,7 @@ def run(ids):
     # proofs run beside the builds and count only for a row that survives
     provers = ThreadPoolExecutor(max_workers=2)
     proofs = {row["id"]: provers.submit(prove, row, located[row["id"]]) for row in rows
-              if located[row["id"]] is not None and (PROOFS / f"{row['id']}.eqy").exists()}
+              if located[row["id"]] is not None and proof_of(row["id"]) is not None}
 
     build_jobs = max(1, JOBS // PARALLEL_BUILDS)
     print(f"building {len(kinds)} testbenches with every fault selectable at run time")
@@ -635,7 +657,7 @@ def run(ids):
 def prove_all():
     rows = {row["id"]: row for row in read_table()}
     located = locate_all(list(rows.values()))
-    scripts = sorted(PROOFS.glob("M*.eqy"))
+    scripts = sorted(PROOFS.glob("M*.eqy")) + sorted(PROOFS.glob("M*.sby"))
     if not scripts:
         fail(f"no proofs in {PROOFS}")
     good = True
