@@ -16,6 +16,7 @@ module ret_path_harness
     input logic             write_i,
     input ret_idx_t         write_slot_i,
     input logic             write_error_i,
+    input line_data_t       write_data_i,
     input logic             ready_i
 );
 
@@ -91,7 +92,7 @@ module ret_path_harness
       .c_merge_slot_i(c_merge_slot),
       .e_slot_valid_i(e_slot_valid),
       .e_slot_i      (e_slot),
-      .e_slot_data_i ('0),
+      .e_slot_data_i (write_data_i),
       .e_slot_error_i(e_slot_error),
       .rsp_valid_o   (rsp_valid),
       .rsp_ready_i   (rsp_ready),
