@@ -601,8 +601,10 @@ at run time so that each testbench is built once, and a row whose line cannot be
 way gets a copy of its own. Every test first runs without a fault and must pass. A row is killed
 when its test fails, by a check, an assertion or the cycle watchdog. The target fails on a build
 error, a wall-clock time-out, a row whose text is no longer found near its line, or a survivor
-that has neither a passing eqy proof in ``dv/eqy`` nor a waiver in ``dv/mutants_waived.txt``.
-Every row ran at seed 1.
+that has neither a passing proof in ``dv/eqy`` nor a waiver in ``dv/mutants_waived.txt``. A proof
+is an eqy script, or an sby miter where the mutant is equivalent only for the inputs that the
+neighbouring units can send. Either runs on a copy of the RTL with the fault applied. Every row
+ran at seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -616,10 +618,48 @@ Every row ran at seed 1.
      - M005 (reset value of the assembly error flag, response buffer at 4 MSHRs, 4 write tags and
        2 response lines, proved from reset), M026 (sweeper debt compare, epoch manager at the small
        build's sizes)
+   * - survived, proved equivalent with an sby miter
+     - M017 (next bit of an entry set instead of cleared at its pop, return path at 2 waves, 4
+       return entries and 4 return slots), M028 (the decode of a front-side op at C ignores the
+       valid bit, write tracking at the small build's sizes with 16 write tags, fed by a tag pipe
+       at 2 sets and 2 ways)
    * - survived, waived
-     - M017, M028 (reasoned from the code, not proved)
+     - none
 
 M030 left the table because its line is gone, and M033 was drawn in its place.
+
+M017 and M028 were waived, on reasoning from the code, until the two miters below proved them.
+Since then only ``make mutants MUTANTS="M017 M028" JOBS=2`` has run, which took 858 s, 817 s of
+them for the build of the large testbench. Both rows survived their tests (``random_mix`` and
+``dr3_release``, each of which also passed without a fault) and were proved equivalent. The
+other rows' outcomes come from the last run of the full target.
+
+Each miter drives the original unit and the mutated copy with the same inputs and asserts that
+every output matches in every cycle. It also asserts that every register matches, which closes
+the k-induction at depth 2 with Bitwuzla. Registers without a reset start from one value common
+to both copies, as eqy matches them.
+
+The M017 miter instantiates the return path harness of the formal proofs, with its assumptions on
+the pipeline, and proves the harness's invariants along with its own. The next bit of an entry
+that is not live is left out of the register match. The mutant sets only that bit, no choice reads
+it while the entry is not live, and the append that makes the entry live again clears it. The
+harness's limits apply: waves 0 to 2, lanes 0 to 3 carrying the take order, and free slot data.
+
+The M028 miter feeds both write tracking units from ``al1_tag_pipe`` with free inputs, and proves
+that outside reset a release op at T or C is a valid front-side op. Reset is asserted in the first
+cycle, and every reset lasts at least two clock edges, as every reset in the testbench does. The
+valid bits at T and C clear at once in reset while the op registers hold, so the mutant can decode
+a release in reset and write an entry of the stray-wave FIFO. The register match therefore
+compares that FIFO only in its occupied places. With resets of a single clock edge allowed, a
+bounded run of the same miter finds an output mismatch two cycles after a reset of one edge at
+power-up, so the proof rests on the two-edge reset. The interface specification gives no minimum
+reset length.
+
+Each miter was also run once in bmc mode, with the register match left out, against a fault that
+the tests kill, and failed on an output: M018 (the next bit of an appended entry set) at step 10
+of the return path miter, and M023 (any op at C of a wave without a pending release flips its
+phase) at step 3 of the write tracking miter. In the run above, beside the testbench build, the
+M017 proof took 303 s (124 s processor time) and the M028 proof 69 s (35 s processor time).
 
 ``dv/planted_faults.tsv`` holds four more deliberate test bugs, chosen by hand rather than drawn, to
 show that the reference model's checks of returning-atomic errors catch a faulty design. ``make
@@ -810,7 +850,7 @@ wall-clock times unless processor time is named.
    * - ``ret_path``
      - prove, k-induction, depth 2 (Bitwuzla)
      - PASS
-     - 25 s (24 s processor time)
+     - 36 s (30 s processor time), with free slot data
    * - ``mshr_alloc``
      - prove, k-induction, depth 8 (Yices)
      - PASS
