@@ -97,7 +97,10 @@ Proofs
 ``epoch_window_line`` did not finish as an unbounded proof (``abc pdr`` passed 37 frames in about
 200 s), so it is bounded. The two release proofs are bounded too, because each further step of
 the search takes about four times as long as the one before. With two queue places depth 19 took
-102 s and depth 20 did not finish within 500 s. A bound one cycle lower fails at step 13 with two
+102 s and depth 20 did not finish within 500 s. With four, depth 21 did not finish within 300 s.
+An unbounded run of the two-place proof with ``abc pdr`` reached frame 11 in 330 s without a
+result. An induction would need invariants that tie the harness's release queues, write counts
+and tags to the unit's, and a measure of each release's remaining steps, and none is written. A bound one cycle lower fails at step 13 with two
 queue places and at step 17 with four, so both depths reach past the longest case. The window and
 acquire properties are proved at 4 sets only.
 
@@ -184,8 +187,8 @@ The harness stands for the pipeline around ``al1_ret_path``. A request is taken 
 unit offers an entry and a slot, and it reaches C two cycles later. There it becomes a hit, a
 primary miss or a merge into the slot of another miss whose MSHR is still open. A fill closes an
 open slot in any cycle without a front-side operation at C, so fills come back in any order. A
-slot is written once with a free error flag, in any cycle after its hit or fill passed C. This
-allows more than the real E-stage timing. The response port ready is free.
+slot is written once with free data and a free error flag, in any cycle after its hit or fill
+passed C. This allows more than the real E-stage timing. The response port ready is free.
 
 Waves 0 and 1 are legal. Wave 2 stands for the illegal waves, which share the extra list, and a
 second illegal wave on that list is not driven. Every request carries its position in its wave's
