@@ -643,7 +643,8 @@ The M017 miter instantiates the return path harness of the formal proofs, with i
 the pipeline, and proves the harness's invariants along with its own. The next bit of an entry
 that is not live is left out of the register match. The mutant sets only that bit, no choice reads
 it while the entry is not live, and the append that makes the entry live again clears it. The
-harness's limits apply: waves 0 to 2, lanes 0 to 3 carrying the take order, and free slot data.
+harness's limits apply: reset in the first cycle only, waves 0 to 2, and lanes 0 to 3 carrying
+the take order. The slot data are free.
 
 The M028 miter feeds both write tracking units from ``al1_tag_pipe`` with free inputs, and proves
 that outside reset a release op at T or C is a valid front-side op. Reset is asserted in the first
