@@ -620,9 +620,9 @@ ran at seed 1.
        build's sizes)
    * - survived, proved equivalent with an sby miter
      - M017 (next bit of an entry set instead of cleared at its pop, return path at 2 waves, 4
-       return entries and 4 return slots), M028 (the decode of a front-side op at C ignores the
-       valid bit, write tracking at the small build's sizes with 16 write tags, fed by a tag pipe
-       at 2 sets and 2 ways)
+       return entries and 4 return slots), M028 (any valid op, or any op with the front-side
+       source, counts as a front-side op at C, write tracking at the small build's sizes with 16
+       write tags, fed by a tag pipe at 2 sets and 2 ways)
    * - survived, waived
      - none
 
@@ -657,10 +657,12 @@ power-up, so the proof rests on the two-edge reset. The interface specification 
 reset length.
 
 Each miter was also run once in bmc mode, with the register match left out, against a fault that
-the tests kill, and failed on an output: M018 (the next bit of an appended entry set) at step 10
-of the return path miter, and M023 (any op at C of a wave without a pending release flips its
-phase) at step 3 of the write tracking miter. In the run above, beside the testbench build, the
-M017 proof took 303 s (124 s processor time) and the M028 proof 69 s (35 s processor time).
+the tests kill, and failed on an output. M018 (the next bit of an entry set instead of cleared at
+its append) failed at step 10 of the return path miter, and M023 (any op at C of a wave without a
+pending release flips its phase) at step 3 of the write tracking miter. In the run above, beside
+the testbench build, the M017 proof took 303 s (124 s processor time) and the M028 proof 69 s
+(35 s processor time). ``make equiv JOBS=2`` then proved M005, M026, M017 and M028 one after
+another in 641 s.
 
 ``dv/planted_faults.tsv`` holds four more deliberate test bugs, chosen by hand rather than drawn, to
 show that the reference model's checks of returning-atomic errors catch a faulty design. ``make
