@@ -98,12 +98,13 @@ Proofs
 200 s), so it is bounded. The two release proofs are bounded too, because each further step of
 the search takes about four times as long as the one before. With two queue places depth 19 took
 102 s and depth 20 did not finish within 500 s. With four, depth 21 did not finish within 300 s.
-Unbounded runs with ``abc pdr`` reached frame 11 without a result, in 330 s with two places and
-in 300 s with four. k-induction of the two-place proof (Yices) had not closed at length 9 after
-300 s. An induction would need invariants that tie the harness's release queues, write counts and
-tags to the unit's, and a measure of each release's remaining steps, and none is written. A bound one cycle lower fails at step 13 with two
-queue places and at step 17 with four, so both depths reach past the longest case. The window and
-acquire properties are proved at 4 sets only.
+A bound one cycle lower fails at step 13 with two queue places and at step 17 with four, so both
+depths reach past the longest case. Unbounded runs with ``abc pdr`` reached frame 11 without a
+result, in 330 s with two places and in 300 s with four. k-induction of the two-place proof
+(Yices) had not closed at length 9 after 300 s. An induction would need invariants that tie the
+harness's release queues, write counts and tags to the unit's, and a measure of each release's
+remaining steps, and none is written. The window and acquire properties are proved at 4 sets
+only.
 
 Harnesses
 ---------
