@@ -285,7 +285,7 @@ module wr_track_miter
     for (int unsigned w = 0; w < Waves; w++) begin
       assert (u_gate.count_q[w][0] == u_gold.count_q[w][0]);
       assert (u_gate.count_q[w][1] == u_gold.count_q[w][1]);
-      assert (u_gate.occ_q[w] == u_gold.occ_q[w]);
+      assert (u_gate.occupancy_q[w] == u_gold.occupancy_q[w]);
       for (int unsigned i = 0; i < RelQueueDepth; i++) begin
         assert (u_gate.rel_q[w][i] == u_gold.rel_q[w][i]);
       end
@@ -315,7 +315,7 @@ module wr_track_miter
     assert (u_gate.u_inval.write_ptr_q == u_gold.u_inval.write_ptr_q);
     assert (u_gate.u_inval.read_ptr_q == u_gold.u_inval.read_ptr_q);
     assert (u_gate.u_inval.count_q == u_gold.u_inval.count_q);
-    assert (u_gate.g_stray.stray_occ_q == u_gold.g_stray.stray_occ_q);
+    assert (u_gate.g_stray.stray_occupancy_q == u_gold.g_stray.stray_occupancy_q);
     assert (u_gate.g_stray.u_stray.write_ptr_q == u_gold.g_stray.u_stray.write_ptr_q);
     assert (u_gate.g_stray.u_stray.read_ptr_q == u_gold.g_stray.u_stray.read_ptr_q);
     assert (u_gate.g_stray.u_stray.count_q == u_gold.g_stray.u_stray.count_q);
