@@ -52,9 +52,9 @@ The targets outside CI took the following times.
    * - Target
      - Time
    * - ``make sweep``
-     - 1,681 s and 2,982 s for its eight builds at seed 1 in two runs, one build at a time with
-       ``JOBS=2``, on a machine that two layout runs and other testbench builds shared (see
-       Parameter sweep)
+     - 3,926 s for its eight builds and 45 tests at seed 1, one build at a time with ``JOBS=2``,
+       on a machine that layout runs, synthesis and other testbench builds shared (see Parameter
+       sweep)
    * - ``make model``
      - 7 min 55 s with generation and compilation
    * - ``make synth``
@@ -656,20 +656,17 @@ wave slots also run ``random_mix_wide``, because ``random_mix`` sends from at mo
 entries that ``make test`` runs keep their lists there and take the added tests only in
 ``make sweep``.
 
-The run at seed 1 was ``make sweep SWEEP_ONLY="..." SWEEP_PARALLEL=1 JOBS=2`` with all eight
-entries named, on a machine that two layout runs, a full ``make test`` and other testbench builds
-shared. It was terminated from outside after 1,681 s, during the build of its fourth entry, when its
-first three entries had passed all 15 of their tests. The same command over the other five entries
-then took 2,982 s. Every one of the 41 tests passed, the 40 of the table and ``epoch_wrap_full``
-(see below). The testbenches of these runs were then run again outside make at seed 2, with the
-plusargs and the pass rule of the test runner, and every test of the table passed.
+The run at seed 1 was ``make sweep SWEEP_PARALLEL=1 JOBS=2 SEED=1`` on the present RTL and
+testbench, whose reference model checks the age of the line behind every load and orders remote
+operations against workgroup atomics. It built the eight entries one at a time and ran their 45
+tests, and every test passed, ``epoch_age`` among them on each of the five entries that list it.
+The line-age check ran on 51,089 loads over the 45 tests. The run took 3,926 s on a machine that
+layout runs, synthesis and other testbench builds shared, with builds of 372 s to 603 s and no test
+longer than 166 s.
 
-These runs used the testbench from before ``epoch_age`` was added and before the reference model
-checked the age of the line behind every load and ordered remote operations against workgroup
-atomics. The RTL has not changed since. On the present testbench only ``small_e4_dr11`` has run
-again, in ``make sweep SWEEP_ONLY=small_e4_dr11 SWEEP_PARALLEL=1 JOBS=2`` at seed 1, which took
-402 s, and its six tests passed, ``epoch_age`` among them. ``epoch_age`` has not run on the other
-four entries that list it, and their other tests have not run with the present reference model.
+At seed 2 the tests other than ``epoch_age`` have run only on the testbench from before the line-age
+check and the remote ordering, outside make with the plusargs and the pass rule of the test runner,
+and all of them passed.
 
 .. list-table::
    :header-rows: 1
@@ -683,57 +680,57 @@ four entries that list it, and their other tests have not run with the present r
      - large build, Ways = 2, EpochW = 4, Waves = 64
      - ``dr11_acquire_miss``, ``epoch_wrap``, ``epoch_age``, ``epoch_window``, ``atomic_random``,
        ``atomic_random_remote``, ``random_mix_wide``
-     - pass at seeds 1 and 2, ``epoch_age`` not run
+     - pass at seed 1
    * - ``small_e16``
      - small build, EpochW = 16, Ways = 16, Mshrs = 4, Waves = 2
      - ``epoch_random``, ``random_mix``, ``atomic_random``, ``atomic_random_remote``
-     - pass at seeds 1 and 2
+     - pass at seed 1
    * - ``small_e4``
      - small build, EpochW = 4, Ways = 2, Mshrs = 4, Waves = 2
      - ``epoch_random``, ``random_mix``, ``epoch_wrap``, ``epoch_age``, ``atomic_random``,
        ``atomic_random_remote``
-     - pass at seeds 1 and 2, ``epoch_age`` not run
+     - pass at seed 1
    * - ``large_e16``
      - large build, EpochW = 16, Ways = 16, Mshrs = 64, Waves = 64
      - ``epoch_random``, ``random_mix``, ``atomic_random``, ``atomic_random_remote``,
        ``random_mix_wide``
-     - pass at seeds 1 and 2
+     - pass at seed 1
    * - ``large_e6``
      - large build, EpochW = 6, Ways = 16, Mshrs = 4, Waves = 2
      - ``epoch_random``, ``random_mix``, ``epoch_wrap``, ``epoch_age``, ``atomic_random``,
        ``atomic_random_remote``
-     - pass at seeds 1 and 2, ``epoch_age`` not run
+     - pass at seed 1
    * - ``small_e12``
      - small build, EpochW = 12, Ways = 2, Mshrs = 64, Waves = 64
      - ``epoch_random``, ``random_mix``, ``atomic_random``, ``atomic_random_remote``,
        ``random_mix_wide``
-     - pass at seeds 1 and 2
+     - pass at seed 1
    * - ``wide_e4_default``
      - large build, Ways = 2, EpochW = 4
      - ``dr11_acquire_miss``, ``epoch_wrap``, ``epoch_age``, ``epoch_random``, ``atomic_random``,
        ``atomic_random_remote``
-     - pass at seeds 1 and 2, ``epoch_age`` not run
+     - pass at seed 1
    * - ``small_e4_dr11``
      - small build, EpochW = 4
      - ``dr11_acquire_miss``, ``epoch_wrap``, ``epoch_age``, ``epoch_random``, ``atomic_random``,
        ``atomic_random_remote``
-     - pass at seeds 1 and 2, and at seed 1 on the present testbench
+     - pass at seed 1
 
 The acquire latency printed by ``dr11_acquire_miss`` and ``epoch_window`` was 3 cycles on every
 build and seed that runs them.
 
 The wraparound tests of the list run only on the 4-bit and 6-bit entries. ``epoch_wrap_full`` runs
 the traffic of ``epoch_wrap`` for two and a half turns of the counter at any width, and keeps the
-last wave out of the acquire rotation so that it is clamped between acquires. It ran once on the
-``small_e12`` testbench at seed 1 in the run above and passed, with 10,255 advances of the 12-bit
-counter in 10,240 steps, 26,762 requests and 58,751 cycles. It took 270 s of processor time and
-581 s of wall time on the shared machine, and no entry lists it, to keep every sweep test to about
-3 minutes. The test ran at about 100 requests per second of processor time. Two turns of
-a 12-bit counter need at least 8,192 steps of a miss and an acquire, 16,384 requests, which at that
-rate is about 165 s for a variant without the probe and store traffic. Such a variant was not
-written. At 16 bits the test needs 16 times the steps, about 70 minutes of processor time, and a run
-of it on the ``large_e16`` testbench was stopped unfinished after 1,500 s. No test of the list
-therefore wraps a counter of 12 bits or more.
+last wave out of the acquire rotation so that it is clamped between acquires. It ran once at seed 1
+on the ``small_e12`` entry, with the testbench from before the line-age check and the remote
+ordering, and passed, with 10,255 advances of the 12-bit counter in 10,240 steps, 26,762 requests
+and 58,751 cycles. It took 270 s of processor time and 581 s of wall time on the shared machine, and
+no entry lists it, to keep every sweep test to about 3 minutes. The test ran at about 100 requests
+per second of processor time. Two turns of a 12-bit counter need at least 8,192 steps of a miss and
+an acquire, 16,384 requests, which at that rate is about 165 s for a variant without the probe and
+store traffic. Such a variant was not written. At 16 bits the test needs 16 times the steps, about
+70 minutes of processor time, and a run of it on the ``large_e16`` testbench was stopped unfinished
+after 1,500 s. No test of the list therefore wraps a counter of 12 bits or more.
 
 ``random_mix`` keeps its limit of 16 waves, because sending from every wave would change its
 traffic on the large build, where it uses 16 of the 32 waves. The 64-wave entries run
