@@ -53,8 +53,8 @@ The targets outside CI took the following times.
      - Time
    * - ``make sweep``
      - 3,926 s for its eight builds and 45 tests at seed 1, one build at a time with ``JOBS=2``,
-       on a machine that layout runs, synthesis and other testbench builds shared (see Parameter
-       sweep)
+       on a machine that layout runs, synthesis and other testbench builds shared, and 566 s at
+       seed 2 on the same builds (see Parameter sweep)
    * - ``make model``
      - 7 min 55 s with generation and compilation
    * - ``make synth``
@@ -664,9 +664,9 @@ The line-age check ran on 51,089 loads over the 45 tests. The run took 3,926 s o
 layout runs, synthesis and other testbench builds shared, with builds of 372 s to 603 s and no test
 longer than 166 s.
 
-At seed 2 the tests other than ``epoch_age`` have run only on the testbench from before the line-age
-check and the remote ordering, outside make with the plusargs and the pass rule of the test runner,
-and all of them passed.
+The same command at ``SEED=2`` then ran the 45 tests again in 566 s, and all of them passed. Its
+builds took under 2 s each, because Verilator found the sources and options unchanged and kept the
+testbenches of the seed 1 run.
 
 .. list-table::
    :header-rows: 1
@@ -680,41 +680,41 @@ and all of them passed.
      - large build, Ways = 2, EpochW = 4, Waves = 64
      - ``dr11_acquire_miss``, ``epoch_wrap``, ``epoch_age``, ``epoch_window``, ``atomic_random``,
        ``atomic_random_remote``, ``random_mix_wide``
-     - pass at seed 1
+     - pass at seeds 1 and 2
    * - ``small_e16``
      - small build, EpochW = 16, Ways = 16, Mshrs = 4, Waves = 2
      - ``epoch_random``, ``random_mix``, ``atomic_random``, ``atomic_random_remote``
-     - pass at seed 1
+     - pass at seeds 1 and 2
    * - ``small_e4``
      - small build, EpochW = 4, Ways = 2, Mshrs = 4, Waves = 2
      - ``epoch_random``, ``random_mix``, ``epoch_wrap``, ``epoch_age``, ``atomic_random``,
        ``atomic_random_remote``
-     - pass at seed 1
+     - pass at seeds 1 and 2
    * - ``large_e16``
      - large build, EpochW = 16, Ways = 16, Mshrs = 64, Waves = 64
      - ``epoch_random``, ``random_mix``, ``atomic_random``, ``atomic_random_remote``,
        ``random_mix_wide``
-     - pass at seed 1
+     - pass at seeds 1 and 2
    * - ``large_e6``
      - large build, EpochW = 6, Ways = 16, Mshrs = 4, Waves = 2
      - ``epoch_random``, ``random_mix``, ``epoch_wrap``, ``epoch_age``, ``atomic_random``,
        ``atomic_random_remote``
-     - pass at seed 1
+     - pass at seeds 1 and 2
    * - ``small_e12``
      - small build, EpochW = 12, Ways = 2, Mshrs = 64, Waves = 64
      - ``epoch_random``, ``random_mix``, ``atomic_random``, ``atomic_random_remote``,
        ``random_mix_wide``
-     - pass at seed 1
+     - pass at seeds 1 and 2
    * - ``wide_e4_default``
      - large build, Ways = 2, EpochW = 4
      - ``dr11_acquire_miss``, ``epoch_wrap``, ``epoch_age``, ``epoch_random``, ``atomic_random``,
        ``atomic_random_remote``
-     - pass at seed 1
+     - pass at seeds 1 and 2
    * - ``small_e4_dr11``
      - small build, EpochW = 4
      - ``dr11_acquire_miss``, ``epoch_wrap``, ``epoch_age``, ``epoch_random``, ``atomic_random``,
        ``atomic_random_remote``
-     - pass at seed 1
+     - pass at seeds 1 and 2
 
 The acquire latency printed by ``dr11_acquire_miss`` and ``epoch_window`` was 3 cycles on every
 build and seed that runs them.
