@@ -699,8 +699,9 @@ wave slots also run ``random_mix_wide``, because ``random_mix`` sends from at mo
 entries that ``make test`` runs keep their lists there and take the added tests only in
 ``make sweep``.
 
-The run at seed 1 was ``make sweep SWEEP_PARALLEL=1 JOBS=2 SEED=1`` on the present RTL and
-testbench, whose reference model checks the age of the line behind every load and orders remote
+The run at seed 1 was ``make sweep SWEEP_PARALLEL=1 JOBS=2 SEED=1`` on the RTL before its last
+renames of registers and types in the L2 link, store path and MSHR file (a Yosys equivalence check
+of each of the three units found their logic unchanged) and on the testbench, whose reference model checks the age of the line behind every load and orders remote
 operations against workgroup atomics. It built the eight entries one at a time and ran their 45
 tests, and every test passed, ``epoch_age`` among them on each of the five entries that list it.
 The line-age check ran on 51,089 loads over the 45 tests. The run took 3,926 s on a machine that
