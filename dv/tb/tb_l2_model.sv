@@ -58,6 +58,7 @@ module tb_l2_model
     line_data_t  data;
     byte_mask_t  mask;
     logic        answered;
+    logic        acked_error;
   } pending_t;
 
   // one response waiting for the response channel
@@ -109,6 +110,8 @@ module tb_l2_model
   int unsigned                beyond_after = 0;
   logic        [         7:0] answer_kinds = '0;
   int unsigned                answer_permille = 0;
+  logic        [         7:0] refuse_kinds = '0;
+  int unsigned                refuse_permille = 0;
 
   // statistics, readable by the testbench
   int unsigned                reads_performed = 0;
@@ -118,6 +121,7 @@ module tb_l2_model
   int unsigned                beats_sent = 0;
   int unsigned                read_errors_injected = 0;
   int unsigned                ack_errors_injected = 0;
+  int unsigned                refusals_injected = 0;
   int unsigned                unknown_tags_injected = 0;
   int unsigned                unknown_tags_early = 0;
   cycle_t                     unknown_sent_at             [link_tag_t];
@@ -145,6 +149,7 @@ module tb_l2_model
   int unsigned                current_beat;
   bit                         current_hold;
   bit                         answered_valid;
+  bit                         answered_error;
   link_tag_t                  answered_tag;
   bit                         stray_armed;
   cycle_t                     stray_at;
@@ -245,6 +250,15 @@ module tb_l2_model
   task automatic set_answer_on_request(logic [7:0] kinds, int permille);
     answer_kinds    = kinds;
     answer_permille = permille;
+  endtask
+
+  // Writes and reductions of the kinds whose bit is set are acknowledged with the error flag,
+  // with this chance, in the cycle in which they are on the request channel, while the response
+  // channel has nothing else to send. Such a write is never performed. It is reported failed with
+  // its data once that has arrived, in its line's order, and gets no other response.
+  task automatic set_refuse_on_request(logic [7:0] kinds, int permille);
+    refuse_kinds    = kinds;
+    refuse_permille = permille;
   endtask
 
   // One data beat with this tag and beat index, driven at the falling edge delay edges from now.
@@ -485,6 +499,7 @@ module tb_l2_model
     current_beat   = 0;
     current_hold   = 1'b0;
     answered_valid = 1'b0;
+    answered_error = 1'b0;
     stray_armed    = 1'b0;
     l1_req_credits = ReqCredits;
     l1_wd_credits  = WdCredits;
@@ -549,6 +564,9 @@ module tb_l2_model
       end else if (kind == LINK_SYS_ACQ || kind == LINK_SYS_REL) begin
         tag_busy.delete(tag);
         return;
+      end else if (answered_error) begin
+        tag_busy.delete(tag);
+        entry.acked_error = 1'b1;
       end
       entry.answered = 1'b1;
       latency = 1;
@@ -663,10 +681,10 @@ module tb_l2_model
         end
       end
       LINK_WRITE, LINK_REDUCE: begin
-        error = error_kinds[entry.kind] && chance(ack_error_permille);
+        error = entry.acked_error || (error_kinds[entry.kind] && chance(ack_error_permille));
         if (error) begin
           // the failed write is reported with its data so the checker can drop it
-          ack_errors_injected++;
+          if (!entry.acked_error) ack_errors_injected++;
           wr_valid_o  <= 1'b1;
           wr_line_o   <= entry.line;
           wr_mask_o   <= entry.mask;
@@ -696,7 +714,7 @@ module tb_l2_model
           used_write = 1'b1;
           writes_performed++;
         end
-        queue_response(entry.tag, 1'b0, error, '0, send_at);
+        if (!entry.acked_error) queue_response(entry.tag, 1'b0, error, '0, send_at);
       end
       LINK_ATOMIC: begin
         error = !entry.answered && error_kinds[entry.kind] && chance(read_error_permille);
@@ -1282,6 +1300,22 @@ module tb_l2_model
       return;
     end
 
+    if (link_req_valid_i && refuse_kinds[link_req_i.kind] && channel_free() &&
+        (link_req_i.kind == LINK_WRITE || link_req_i.kind == LINK_REDUCE) &&
+        !tag_busy.exists(link_req_i.tag) && chance(refuse_permille)) begin
+      answered_valid = 1'b1;
+      answered_error = 1'b1;
+      answered_tag   = link_req_i.tag;
+      stage_valid    = 1'b1;
+      stage_beyond   = 1'b0;
+      stage_rsp      = '{tag: link_req_i.tag, kind: LINK_RSP_ACK, error: 1'b1, beat: '0};
+      stage_data     = '0;
+      rsp_credits--;
+      beats_sent++;
+      refusals_injected++;
+      return;
+    end
+
     if (!link_req_valid_i || !answer_kinds[link_req_i.kind] || !channel_free()) return;
     if (tag_busy.exists(link_req_i.tag)) return;
     kind = link_req_i.kind;
@@ -1294,6 +1328,7 @@ module tb_l2_model
     if (!chance(answer_permille)) return;
 
     answered_valid = 1'b1;
+    answered_error = 1'b0;
     answered_tag   = link_req_i.tag;
     stage_valid    = 1'b1;
     stage_beyond   = 1'b0;

@@ -95,13 +95,18 @@ module tb_ref_model
     int         remaining;
   } store_t;
 
-  // a write-type link message: its kind and the newest request it can contain
+  // A write-type link message: its kind and the newest request it can contain. A write or
+  // reduction acknowledged with the error flag before the L2 reported it failed keeps its place
+  // with the cycle of that acknowledgement, because the L2 can name its bytes only once the write
+  // data has arrived.
   typedef struct packed {
     link_kind_e kind;
     link_tag_t  tag;
     amo_e       amo;
     logic       wide;
     longint     bound;
+    logic       early;
+    longint     acked_at;
   } write_msg_t;
 
   typedef struct packed {
@@ -116,6 +121,12 @@ module tb_ref_model
     longint     seq;
     logic [5:0] wave;
   } sys_rel_t;
+
+  typedef struct packed {
+    longint seq;
+    longint offered;
+    logic   error;
+  } rel_event_t;
 
   typedef load_t load_q_t[$];
   typedef sync_t sync_q_t[$];
@@ -219,6 +230,7 @@ module tb_ref_model
   int unsigned wg_choice_checks;
   bit [255:0] load_allowed[LineBytes];
   bit load_near_dead;
+  bit load_lenient;
   longint lane_ops_applied;
   longint lane_ops_dead;
   longint remote_ops_issued;
@@ -266,6 +278,23 @@ module tb_ref_model
   // An atomic performed at L2 is never computed in the L1, so no load returns the result of one
   // that failed, not even within the grace after its error.
   bit never_loaded[longint];
+
+  // Error acknowledgements taken before the L2 named the failed write. While one is open, a
+  // store that it may carry excuses a release, which is then remembered under the store's seq
+  // and fails the test if the store is performed or fails by another message. The error
+  // accounting of a release offered after such an acknowledgement waits, in the wave's order,
+  // until every one of them up to its offer is named. A load may skip a version that an open one
+  // may carry.
+  int unsigned early_open;
+  int unsigned early_acks;
+  int unsigned early_named;
+  int unsigned early_excused;
+  int unsigned early_lenient_loads;
+  int unsigned rel_deferred_total;
+  bit naming_early;
+  longint excused[longint];
+  line_addr_t store_line[longint];
+  rel_event_t rel_deferred[WaveSlots][$];
 
   // Stores that L2 never performed (acknowledged with an error, or lost in a reset). A load
   // accepted at or after dead_after[seq] must not return their bytes. A failed store waits in
@@ -378,6 +407,13 @@ module tb_ref_model
     atomic_msgs = 0;
     ack_errors_seen = 0;
     atomic_errors_owed = 0;
+    early_open = 0;
+    early_acks = 0;
+    early_named = 0;
+    early_excused = 0;
+    early_lenient_loads = 0;
+    rel_deferred_total = 0;
+    naming_early = 0;
     dead_grace = 5;
     dead_near_loads = 0;
     reset_cycle = 1;
@@ -490,7 +526,7 @@ module tb_ref_model
   function automatic int unsigned outstanding();
     int unsigned n = 0;
     for (int w = 0; w < WaveSlots; w++) begin
-      n += load_q[w].size() + acq_q[w].size() + rel_q[w].size();
+      n += load_q[w].size() + acq_q[w].size() + rel_q[w].size() + rel_deferred[w].size();
     end
     return n;
   endfunction
@@ -588,6 +624,7 @@ module tb_ref_model
     if (n != 0) begin
       stores[seq] = '{wave: r.wave, remaining: n};
       unperformed[r.wave][seq] = 1;
+      store_line[seq] = r.line;
     end
   endfunction
 
@@ -630,6 +667,7 @@ module tb_ref_model
     if (n != 0) begin
       stores[seq] = '{wave: r.wave, remaining: n};
       unperformed[r.wave][seq] = 1;
+      store_line[seq] = r.line;
     end
   endfunction
 
@@ -642,7 +680,60 @@ module tb_ref_model
     if (s.remaining == 0) begin
       unperformed[s.wave].delete(store_seq);
       stores.delete(store_seq);
+      store_line.delete(store_seq);
+      excused.delete(store_seq);
     end
+  endfunction
+
+  // an open early error acknowledgement on the line whose message may carry this version
+  function automatic bit early_may_carry(line_addr_t line, version_t v);
+    if (early_open == 0 || !write_order.exists(line) || v.t_l2 >= 0) return 0;
+    if (v.kind != VER_LOCAL && !is_atomic(v.kind)) return 0;
+    foreach (write_order[line][i]) begin
+      write_msg_t m = write_order[line][i];
+      if (m.early && v.seq <= m.bound && fits_message(v, m)) return 1;
+    end
+    return 0;
+  endfunction
+
+  // every pending version of request s is one that an open early error acknowledgement may carry
+  function automatic bit early_may_fail(longint s);
+    line_addr_t line;
+    bit found = 0;
+    if (early_open == 0 || !store_line.exists(s)) return 0;
+    line = store_line[s];
+    for (int unsigned b = 0; b < LineBytes; b++) begin
+      longint k = key(line, b);
+      for (int i = first_pending[k]; i < history[k].size(); i++) begin
+        if (history[k][i].seq != s) continue;
+        if (!early_may_carry(line, history[k][i])) return 0;
+        found = 1;
+      end
+    end
+    return found;
+  endfunction
+
+  // a release passed store s on an early acknowledgement that did not carry it after all
+  function automatic void excused_settled(longint s, string how);
+    if (!excused.exists(s)) return;
+    fail($sformatf(
+         "a release completed at cycle %0d before store seq %0d reached L2, which %s later",
+         excused[s],
+         s,
+         how
+         ));
+    excused.delete(s);
+  endfunction
+
+  // any early error acknowledgement taken at or before cycle t and not yet named
+  function automatic bit early_open_by(longint t);
+    if (early_open == 0) return 0;
+    foreach (write_order[line]) begin
+      foreach (write_order[line][i]) begin
+        if (write_order[line][i].early && write_order[line][i].acked_at <= t) return 1;
+      end
+    end
+    return 0;
   endfunction
 
   function automatic bit is_atomic(ver_kind_e kind);
@@ -760,8 +851,8 @@ module tb_ref_model
 
   // L2 applies the line's messages in the order they arrived, so pending device atomics are
   // replayed in request order whenever something lands or fails ahead of them. Workgroup atomics
-  // are replayed too after a failed reduction or atomic, because that message invalidated the
-  // line, so an in-place atomic behind it runs on a copy filled from L2 after the failure.
+  // are replayed too after any failed message, because a later atomic is applied to the value
+  // from before the failed one, whether it runs in place or at L2.
   function automatic void replay_line(line_addr_t line, bit with_workgroup);
     longint order[$];
     bit listed[longint];
@@ -1185,6 +1276,7 @@ module tb_ref_model
           v.t_l2 = cycle;
           history[k][fp+j] = v;
           count_lane(v, size * e + t, 0);
+          excused_settled(v.seq, "L2 performed");
           performed(v.seq);
         end
         first_pending[k] = fp + last + 1;
@@ -1356,6 +1448,11 @@ module tb_ref_model
       msg = write_order[line].pop_front();
       have_msg = 1;
     end
+    if (have_msg && msg.early) begin
+      fail($sformatf("L2 performed the write tag %h on line %h that it acknowledged with the error flag",
+                     msg.tag, line));
+      early_open--;
+    end
     if (line_write_tags.exists(line) && line_write_tags[line].size() != 0) begin
       tag = line_write_tags[line].pop_front();
       has_tag = 1;
@@ -1411,6 +1508,7 @@ module tb_ref_model
         history[k][i] = v;
         if (has_tag && v.kind == VER_LOCAL) wait_ack(v.seq, v.wave, tag);
         count_lane(v, b, 0);
+        excused_settled(v.seq, "L2 performed");
         performed(v.seq);
       end
       first_pending[k] = match + 1;
@@ -1422,6 +1520,7 @@ module tb_ref_model
   function automatic void kill_version(longint k, int index, int unsigned b,
                                        ref logic [5:0] died[longint]);
     version_t v = history[k][index];
+    if (!naming_early) excused_settled(v.seq, "failed in another message");
     count_lane(v, b, 1);
     died[v.seq] = v.wave;
     v.kind = VER_DEAD;
@@ -1571,6 +1670,7 @@ module tb_ref_model
       tag = line_write_tags[line].pop_front();
       has_tag = 1;
     end
+    naming_early = have_msg && msg.early;
     if (have_msg && msg.kind != LINK_WRITE) begin
       atomic_msg_failed(line, mask, data, msg, died);
     end else begin
@@ -1610,6 +1710,20 @@ module tb_ref_model
         first_pending[k] = match + 1;
       end
     end
+    naming_early = 0;
+    if (have_msg && msg.early) begin
+      // its error acknowledgement has already reached the L1
+      early_open--;
+      early_named++;
+      foreach (died[s]) begin
+        dead_after[s] = msg.acked_at + dead_grace;
+        dead_acked_at[s] = msg.acked_at;
+        write_error_at[died[s]][s] = msg.acked_at;
+      end
+      replay_line(line, 1'b1);
+      flush_deferred();
+      return;
+    end
     foreach (died[s]) begin
       if (!dead_after.exists(s)) dead_after[s] = 64'h7fff_ffff_ffff_ffff;
       if (have_msg && msg.kind == LINK_ATOMIC) begin
@@ -1622,7 +1736,7 @@ module tb_ref_model
     if (died.num() != 0 && !has_tag) begin
       fail($sformatf("failed L2 write of line %h has no write tag to time its error by", line));
     end
-    replay_line(line, have_msg && msg.kind != LINK_WRITE);
+    replay_line(line, 1'b1);
   endfunction
 
   // the error acknowledgement reached the L1, which then invalidates the line and owes each
@@ -1654,6 +1768,10 @@ module tb_ref_model
       write_error_at[w].delete();
     end
     stores.delete();
+    store_line.delete();
+    excused.delete();
+    for (int w = 0; w < WaveSlots; w++) rel_deferred[w].delete();
+    early_open = 0;
     failed_on_tag.delete();
     failed_wave.delete();
     write_order.delete();
@@ -1745,8 +1863,8 @@ module tb_ref_model
   // error made the tag bookkeeping unreliable, acknowledged
   function automatic bit writes_acked_before(logic [5:0] wave, longint rel_seq);
     foreach (unperformed[wave][s]) begin
-      if (s < rel_seq) return 0;
-      break;
+      if (s >= rel_seq) break;
+      if (!early_may_fail(s)) return 0;
     end
     if (ack_errors_seen) return 1;
     foreach (store_unacked[s]) begin
@@ -1957,7 +2075,10 @@ module tb_ref_model
     for (int i = 0; i < history[k].size(); i++) begin
       version_t v = history[k][i];
       bit own_l1 = v.kind == VER_LOCAL || is_atomic(v.kind);
-      if ((v.t_l2 >= 0 && v.t_l2 < t_a) || (own_l1 && v.seq < ld.seq)) lower = i;
+      if ((v.t_l2 >= 0 && v.t_l2 < t_a) || (own_l1 && v.seq < ld.seq)) begin
+        if (early_may_carry(ld.line, v)) load_lenient = 1;
+        else lower = i;
+      end
     end
     for (int i = lower; i < history[k].size(); i++) begin
       version_t v = history[k][i];
@@ -1985,6 +2106,7 @@ module tb_ref_model
     t_a = ld.system ? ld.t_acc : acq_bound(ld.acq_seq);
     for (int unsigned b = 0; b < LineBytes; b++) load_allowed[b] = '0;
     load_near_dead = 0;
+    load_lenient = 0;
     find_open(ld.line, NoLimit);
     if (open_seq.size() == 0 || open_choices > MaxChoices) begin
       collect_load_values(ld, r, t_a);
@@ -2024,6 +2146,7 @@ module tb_ref_model
       end
     end
     if (load_near_dead) dead_near_loads++;
+    if (load_lenient) early_lenient_loads++;
   endfunction
 
   function automatic bit lanes_equal(line_data_t old, rsp_t r);
@@ -2271,11 +2394,14 @@ module tb_ref_model
     rel_offered_at[c.wave] = cycle;
     if (rl.illegal) return;
     foreach (unperformed[c.wave][s]) begin
-      if (s < rl.seq) begin
-        fail($sformatf(
-             "release seq %0d wave %0d completes before store seq %0d reached L2", rl.seq, c.wave, s
-             ));
+      if (s >= rl.seq) break;
+      if (early_may_fail(s)) begin
+        if (!excused.exists(s)) early_excused++;
+        excused[s] = cycle;
+        continue;
       end
+      fail($sformatf(
+           "release seq %0d wave %0d completes before store seq %0d reached L2", rl.seq, c.wave, s));
       break;
     end
     foreach (atomic_owner[t]) begin
@@ -2310,47 +2436,67 @@ module tb_ref_model
     end
   endfunction
 
+  // Every failed write is reported once per wave, by the first legal release of the wave
+  // offered WriteErrorLatest cycles after its acknowledgement, or by an earlier one offered at
+  // least WriteErrorEarliest cycles after it. A release accepted after the write has waited for
+  // its acknowledgement, so it reports it unless an earlier release did.
+  function automatic void rel_account(logic [5:0] wave, rel_event_t ev);
+    longint due[$];
+    longint may[$];
+    foreach (write_error_at[wave][s]) begin
+      longint age = ev.offered - write_error_at[wave][s];
+      if (age >= WriteErrorLatest || s < ev.seq) due.push_back(s);
+      else if (age >= WriteErrorEarliest) may.push_back(s);
+    end
+    if (due.size() != 0 && !ev.error) begin
+      fail($sformatf(
+           "release seq %0d wave %0d completed without error, %0d cycles after the error acknowledgement of store seq %0d",
+           ev.seq,
+           wave,
+           ev.offered - write_error_at[wave][due[0]],
+           due[0]
+           ));
+    end else if (due.size() == 0 && may.size() == 0 && ev.error && !allow_rel_error) begin
+      fail($sformatf(
+           "release seq %0d wave %0d completed with error, and no failed write of the wave is unreported",
+           ev.seq,
+           wave
+           ));
+    end
+    if (ev.error || due.size() != 0) begin
+      foreach (due[i]) write_error_at[wave].delete(due[i]);
+      foreach (may[i]) write_error_at[wave].delete(may[i]);
+    end
+  endfunction
+
+  // deferred releases whose early acknowledgements have all been named, in each wave's order
+  function automatic void flush_deferred();
+    for (int w = 0; w < WaveSlots; w++) begin
+      while (rel_deferred[w].size() != 0 && !early_open_by(rel_deferred[w][0].offered)) begin
+        rel_account(6'(w), rel_deferred[w].pop_front());
+      end
+    end
+  endfunction
+
   function automatic void on_rel_done(cpl_t c);
     sync_t rl;
+    rel_event_t ev;
     if (rel_q[c.wave].size() == 0) return;
     rl = rel_q[c.wave].pop_front();
     rel_done[c.wave]++;
     rel_completed++;
     if (rl.illegal && !c.error) begin
       fail($sformatf("illegal release seq %0d wave %0d completed without error", rl.seq, c.wave));
-    end else if (!rl.illegal) begin
-      // Every failed write is reported once per wave, by the first legal release of the wave
-      // offered WriteErrorLatest cycles after its acknowledgement, or by an earlier one offered
-      // at least WriteErrorEarliest cycles after it. A release accepted after the write has
-      // waited for its acknowledgement, so it reports it unless an earlier release did.
-      longint offered = rel_offered_at[c.wave];
-      longint due[$];
-      longint may[$];
-      foreach (write_error_at[c.wave][s]) begin
-        longint age = offered - write_error_at[c.wave][s];
-        if (age >= WriteErrorLatest || s < rl.seq) due.push_back(s);
-        else if (age >= WriteErrorEarliest) may.push_back(s);
-      end
-      if (due.size() != 0 && !c.error) begin
-        fail($sformatf(
-             "release seq %0d wave %0d completed without error, %0d cycles after the error acknowledgement of store seq %0d",
-             rl.seq,
-             c.wave,
-             offered - write_error_at[c.wave][due[0]],
-             due[0]
-             ));
-      end else if (due.size() == 0 && may.size() == 0 && c.error && !allow_rel_error) begin
-        fail($sformatf(
-             "release seq %0d wave %0d completed with error, and no failed write of the wave is unreported",
-             rl.seq,
-             c.wave
-             ));
-      end
-      if (c.error || due.size() != 0) begin
-        foreach (due[i]) write_error_at[c.wave].delete(due[i]);
-        foreach (may[i]) write_error_at[c.wave].delete(may[i]);
-      end
+      return;
     end
+    if (rl.illegal) return;
+    ev = '{seq: rl.seq, offered: rel_offered_at[c.wave], error: c.error};
+    if (rel_deferred[c.wave].size() != 0 || early_open_by(ev.offered)) begin
+      rel_deferred[c.wave].push_back(ev);
+      rel_deferred_total++;
+      return;
+    end
+    rel_account(c.wave, ev);
   endfunction
 
   // A returning atomic whose response completes with the error flag counts as a write
@@ -2416,12 +2562,31 @@ module tb_ref_model
   function automatic void drop_write_msg(link_tag_t tag);
     foreach (write_order[line]) begin
       foreach (write_order[line][i]) begin
-        if (write_order[line][i].tag == tag) begin
+        if (write_order[line][i].tag == tag && !write_order[line][i].early) begin
           write_order[line].delete(i);
           return;
         end
       end
     end
+  endfunction
+
+  // An error acknowledgement of a write or reduction that the L2 has not reported failed: the
+  // message keeps its place in the line's order until the L2 names its bytes.
+  function automatic bit mark_early(link_tag_t tag);
+    foreach (write_order[line]) begin
+      foreach (write_order[line][i]) begin
+        write_msg_t m = write_order[line][i];
+        if (m.tag != tag || m.early) continue;
+        if (m.kind != LINK_WRITE && m.kind != LINK_REDUCE) return 0;
+        m.early = 1;
+        m.acked_at = cycle;
+        write_order[line][i] = m;
+        early_open++;
+        early_acks++;
+        return 1;
+      end
+    end
+    return 0;
   endfunction
 
   function automatic void on_link();
@@ -2433,12 +2598,16 @@ module tb_ref_model
           tag: link_req_i.tag,
           amo: link_req_i.amo,
           wide: link_req_i.amo_wide,
-          bound: seq
+          bound: seq,
+          early: 0,
+          acked_at: 0
       };
       write_order[link_req_i.line].push_back(m);
     end
     if (link_rsp_valid_i && link_rsp_i.error && link_rsp_i.tag[LinkTagW-1]) begin
-      drop_write_msg(link_rsp_i.tag);
+      if (link_rsp_i.kind != LINK_RSP_ACK || !mark_early(link_rsp_i.tag)) begin
+        drop_write_msg(link_rsp_i.tag);
+      end
     end
     if (link_req_valid_i) begin
       case (link_req_i.kind)
