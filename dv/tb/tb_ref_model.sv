@@ -1658,6 +1658,7 @@ module tb_ref_model
     link_tag_t tag;
     bit has_tag = 0;
     logic [5:0] died[longint];
+    longint resolved[$];
     if (!line_known.exists(line)) begin
       fail($sformatf("L2 failed a write to line %h that no request touched", line));
       return;
@@ -1674,7 +1675,10 @@ module tb_ref_model
     if (have_msg && msg.kind != LINK_WRITE) begin
       atomic_msg_failed(line, mask, data, msg, died);
     end else begin
-      longint cut = have_msg ? failed_write_cut(line, mask, data, msg) : 64'h7fff_ffff_ffff_ffff;
+      longint cut;
+      // the in-place atomics that the message carries take the copy under which it matches
+      if (have_msg) resolve_write(line, mask, data, msg, resolved);
+      cut = have_msg ? failed_write_cut(line, mask, data, msg) : 64'h7fff_ffff_ffff_ffff;
       for (int unsigned b = 0; b < LineBytes; b++) begin
         longint k;
         int unsigned fp;
@@ -1692,13 +1696,20 @@ module tb_ref_model
           if (v.value == byte_of(data, b)) match = i;
         end
         if (match < 0) begin
+          string versions = "";
+          for (int i = (fp > 0 ? fp - 1 : 0); i < history[k].size(); i++) begin
+            versions = {versions, $sformatf(" %h(kind %0d seq %0d)", history[k][i].value,
+                                            history[k][i].kind, history[k][i].seq)};
+          end
           fail($sformatf(
-               "failed L2 write of line %h byte %0d value %h matches no pending accepted store",
+               "failed L2 write of line %h byte %0d value %h (requests up to seq %0d) matches no pending accepted store; last performed and pending:%s",
                line,
                b,
                byte_of(
                    data, b
-               )
+               ),
+               have_msg ? msg.bound : -1,
+               versions
                ));
           continue;
         end
@@ -1709,6 +1720,7 @@ module tb_ref_model
         end
         first_pending[k] = match + 1;
       end
+      settle_write(line, resolved);
     end
     naming_early = 0;
     if (have_msg && msg.early) begin
