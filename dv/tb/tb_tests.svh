@@ -714,6 +714,7 @@ endtask
 `include "tb_tests_wc.svh"
 `include "tb_tests_amoerr.svh"
 `include "tb_tests_remote.svh"
+`include "tb_tests_werr.svh"
 
 initial begin
   rst_n = 1'b1;
