@@ -1,0 +1,1 @@
+WERR_TESTS := refuse_on_request
