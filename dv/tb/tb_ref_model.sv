@@ -1426,6 +1426,29 @@ module tb_ref_model
     if (reopened) replay_line(line, 1'b1);
   endfunction
 
+  // the word of a byte, version by version, with the operands of its atomics
+  function automatic void dump_word(line_addr_t line, int unsigned b);
+    int unsigned w0 = b & ~32'd3;
+    longint k0 = key(line, w0);
+    for (int i = 0; i < history[k0].size(); i++) begin
+      version_t v = history[k0][i];
+      logic [31:0] value = '0;
+      string operand = "";
+      for (int unsigned t = 0; t < 4; t++) begin
+        longint k = key(line, w0 + t);
+        if (i < history[k].size() && history[k][i].seq == v.seq) value[8*t+:8] = history[k][i].value;
+      end
+      if (atomic_operands.exists(v.seq) && atomic_class.exists(v.seq)) begin
+        operand = $sformatf(" amo %0d wide %0d operand %h", atomic_class[v.seq].amo,
+                            atomic_class[v.seq].wide, atomic_operands[v.seq][32*(w0/4)+:32]);
+      end
+      $display("  word %0d index %0d%s: %h kind %0d seq %0d wave %0d visible %0d l2 %0d%s%s", w0 / 4,
+               i, i == int'(first_pending[k0]) ? " (first pending)" : "", value, v.kind, v.seq,
+               v.wave, v.t_vis, v.t_l2, operand,
+               dead_acked_at.exists(v.seq) ? $sformatf(" error acknowledged at %0d", dead_acked_at[v.seq]) : "");
+    end
+  endfunction
+
   // a write performed by L2
   function automatic void l2_write(line_addr_t line, byte_mask_t mask, line_data_t data,
                                    bit remote);
@@ -1489,6 +1512,7 @@ module tb_ref_model
             )
           };
         end
+        dump_word(line, b);
         fail($sformatf(
              "L2 write of line %h byte %0d value %h (message kind %0d, requests up to seq %0d) matches no pending accepted store or atomic; last performed and pending:%s",
              line,
@@ -2210,6 +2234,7 @@ module tb_ref_model
     for (int unsigned lane = 0; lane < LineWords; lane++) begin
       if (!r.lanes[lane]) continue;
       if (r.data[32*lane+:32] != old[32*lane+:32]) begin
+        dump_word(ld.line, 4 * lane);
         fail($sformatf(
              "atomic seq %0d wave %0d line %h lane %0d returned %h, expected old value %h",
              ld.seq,
