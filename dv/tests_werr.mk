@@ -1,1 +1,1 @@
-WERR_TESTS := refuse_on_request
+WERR_TESTS := refuse_on_request write_error_remote_wg
