@@ -895,6 +895,83 @@ product, made every read within 40 cycles of a remote operation return the line 
 operation. Both tests, as they were before the release rounds were added, then failed at seed 1
 on the small build, on the reference model's check of a load.
 
+Write-error tests
+-----------------
+
+A write or reduction fails when the L2 acknowledges it with the error flag. An L2 that keeps the
+protocol performs a write only after its data has arrived, so it can acknowledge one in the cycle
+of its request only with the error flag, and it can name the failed bytes only later. The L2 model
+can refuse writes and reductions in this way. It reports a refused message as failed, with its
+data, once the data has arrived and every earlier message of its line has been performed, and it
+sends no other response for it. The reference model keeps a message acknowledged with the error
+flag before the L2 named it in its line's order, with the cycle of the acknowledgement, from which
+the grace of loads and the reporting release are timed once its bytes are known. Until then a
+store that the message may carry lets a release of its wave complete, and the model fails the
+test if that store is later performed or fails in another message. A load may return or skip a
+version that such a message may carry, and the error accounting of a release offered after the
+acknowledgement waits, in its wave's order, until every earlier such message has been named.
+
+Every failed message replays the pending atomics of its line, workgroup atomics included, on the
+values from before it, as the interface specification gives under Memory model. A failed write
+message that carries the result of an in-place atomic is matched against every copy that the
+atomic may have used, as a performed one is.
+
+Both tests run on both builds and check each load, atomic return, release completion, link
+message and final line against the reference model, and each test adds the checks given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Traffic and checks
+   * - ``refuse_on_request``
+     - 16 rounds, each on a fresh line, in which the L2 refuses in its request cycle the write of
+       one store, the write of two stores of two waves, or the reduction message of two device
+       reductions of two waves, or the write of a store to a line that is not resident. A load
+       of a third wave follows, and the releases of the writing waves. Every round must refuse a
+       message, the first must leave ``LINK_ACK`` in ``ERR_STATUS`` with line 0, and after the
+       grace a load of each wave must read the L2 where the line held the stores' bytes. The
+       writer's next store and release must complete without error. Random traffic on six lines
+       follows, with loads, stores, device reductions, returning device atomics, acquires,
+       releases and remote writes, in which the L2 refuses 15% of the writes and reductions in
+       their request cycle and fails 3% of the others with a later acknowledgement, under random
+       write-data credit delays and front-side backpressure. Writes and reductions must both have
+       been refused, the refusals seen at the ports must equal those the L2 sent, and the model
+       must have named every one of them.
+   * - ``write_error_remote_wg``
+     - 48 rounds, each on a fresh line filled for two waves, in which a store of one wave fails
+       and a remote write or add and a workgroup atomic of the other wave, adding or xoring random
+       operands, meet it on the line. The remote operation comes before the failing store and the
+       atomic works on other words, or the atomic has been written through and the store to its
+       words fails with the remote operation 0 to 12 cycles later, or the atomic follows on the
+       failed words after the release that reported them, or store, remote operation and atomic
+       on the same words all fall in a stretch in which every write message fails. Random
+       traffic on three shared lines follows, with workgroup atomics, stores, loads, acquires and
+       releases, while a remote unit writes and reduces the same lines and the L2 fails 6% of the
+       write messages. Writes must have failed in both parts, and in the random traffic at least
+       one remote operation must reach the L2 while a workgroup atomic is pending.
+
+``refuse_on_request`` passed at seeds 1 to 3 on both builds. Over these runs the L2 refused 61
+to 81 messages in their request cycle (42 to 46 writes and 23 to 38 reductions on the large
+build, 30 to 44 writes and 18 to 35 reductions on the small one), and the model named every one.
+It held 18 to 86 release completions for them, let 0 to 3 releases pass a store that such a
+message carried, and checked 8 or 9 loads leniently in each run.
+
+``write_error_remote_wg`` passed at seeds 1 to 3 on the small build and at seed 3 on the large
+one, and it is listed in ``dv/known_failing.txt`` for the large build. At seed 1 on the large
+build, in the random traffic on line ``0x100389``, a write message with the error flag
+acknowledged in cycle 13978 carried an in-place add of wave 14 and a store of wave 0 that left
+byte 0 at 0x02. Workgroup atomics of waves 10 (xor, operand byte 0xa5) and 13 (add, operand byte
+0x61) on the same word had been accepted in cycles 13953 and 13965, before that acknowledgement.
+The write message that carried them was performed in cycle 14019 with byte 0 at 0x08, which is
+0x02 xor 0xa5 plus 0x61. Applied to the value from before the failed store (0xf8) the two give
+0x5d and then 0xbe, which the reference model expects. The design therefore applied atomics to
+the bytes of a store that failed, which the interface specification excludes under Memory model.
+At seed 2 on the large build the test failed in cycle 9942, where a returning atomic of wave 30
+on line ``0x100349`` returned 0xde5e83b0 for lane 9 against an expected old value of 0x5f5e1e2f.
+That run has not been worked through.
+
 Line age
 --------
 
