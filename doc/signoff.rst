@@ -292,6 +292,11 @@ before routing aims at 20 ps of slack.
 Units place with a 2 um macro halo at 40% utilization and 0.60 placement density. The return path
 and the store path, which read a line across sixteen or more register files whose signal pins sit
 on one edge, take a 10 um horizontal and 4 um vertical halo at 30% utilization and 0.50 density.
+The accumulate stage and the lane ALU, which carry whole lines in and out, have more ports than
+the edge of a die at 40% utilization takes at the default pin spacing of two tracks, so they are
+placed at 30% utilization with their pins one track apart. The lane ALU has no register and no
+clock port, so every one of its paths runs from port to port between edges of ``clk_io``, where the
+source latency cancels. Its port clock latency is 0 ps, and the tree check does not apply to it.
 
 A layout run fails when
 

@@ -116,9 +116,9 @@ Each figure was printed by `make test` at seed 1, by the test named with it.
 | `make test` | 194 tests, all passed |
 | `make coverage` | lines 99.65%, branches 99.04%, 89 of 89 cover points (goals 90%, 90%, every one) |
 | `make formal` | nine proofs pass, three of them bounded (`epoch_window_line` at depth 32, `epoch_release` at 18, `epoch_release_four_places` at 20) |
-| `make mutants` | 26 of the 30 drawn faults killed, 2 proved equivalent with eqy, 2 waived, and the 4 planted faults killed |
+| `make mutants` | 26 of the 30 drawn faults killed, 2 proved equivalent with eqy and 2 with SymbiYosys miters, none waived, and the 4 planted faults killed |
 | `make model` | the six runs of its last full run and the 3-bit epoch run added since found no error |
-| `make sweep` | 40 tests on the eight builds, all passed at seed 1, on the present RTL with the testbench before its line-age and remote-ordering checks (see the sign-off reference) |
+| `make sweep` | 45 tests on the eight builds, all passed at seeds 1 and 2, with the reference model's line-age check and remote ordering (see the sign-off reference) |
 | `make synth` | large build meets 2,222 ps before placement with +242.2 ps, and every pair of units has at least 222 ps |
 | `make pnr` | unit by unit, the atomic unit in four parts (see the sign-off reference); the register block, the epoch manager and the tag pipe meet sign-off, the L2 link met it before its last changes, no other unit has |
 | `make gates-reset`, `make gates` | every checked output known after reset on the netlists of nine units and parts, `smoke` passed on three (register block, epoch manager, tag pipe) |
@@ -145,9 +145,14 @@ The sign-off results (`doc/signoff.rst`) give each run with its parameters and w
   returning atomic `LINK_ACK`, and whether a returning atomic with an empty mask answered with the
   error flag owes its wave an error (the reference model assumes so). An atomic performed before
   its response was cut off stays in the L2's memory.
-- No test acknowledges a write or reduction in the cycle of its request, which an L2 that keeps the
-  protocol can do only with the error flag, and no test sends such an error acknowledgement,
-  because the reference model needs a failed write reported before its acknowledgement.
+- In-place workgroup atomics accepted before the error acknowledgement of a write to their words
+  are applied to the failed bytes, and their results are written through. The interface
+  specification (Memory model) says later atomics are applied to the value from before a failed
+  store, so `write_error_remote_wg` fails on the large build and is listed in
+  `dv/known_failing.txt`. The specification gives loads a grace of four cycles after the
+  acknowledgement and in-place atomics none, and which of the two is to change is open.
+- While the bytes of a write refused in its request cycle are not yet known, the reference model
+  lets loads of its line return or skip any version that write may carry.
 - `corner_err_pairs` cannot place `LINK_CREDIT` one edge before `LINK_DATA` or `LINK_ACK`, or one
   edge after `LINK_ACK`, `LINK_TAG` or `LINK_BEAT` (and on the small build one edge before
   `LINK_TAG` or `LINK_BEAT`), because that needs the block to return a credit in an exact edge.
@@ -158,8 +163,7 @@ The sign-off results (`doc/signoff.rst`) give each run with its parameters and w
   and the counters cannot be written. The `sweep_slots` figure is read from the block's `CNT_SWEEP`.
 - The reference model lets every byte of a load and every in-place workgroup atomic take its line
   copy on its own, so it accepts more than one copy per fill would give. It fails a test when the
-  open workgroup atomics of one line have more than 4,096 combined choices. No test puts a write
-  error, remote operations and workgroup atomics on one line.
+  open workgroup atomics of one line have more than 4,096 combined choices.
 - The specification does not settle whether an in-place workgroup atomic may overwrite a remote
   reduction's effect on its words, as the atomic unit reference's in-place path says, against the
   rule that no lane operation is lost. The reference model follows the in-place path.
@@ -170,13 +174,14 @@ The sign-off results (`doc/signoff.rst`) give each run with its parameters and w
 - The reference model's line-age check counts epoch advances from the ports as a lower bound,
   gives a read that leaves after a later load of its line to that later load, and does not check
   returning atomics.
-- Mutants M017 and M028 are waived by reasoning from the code, not by proof.
+- The proofs of mutants M017 and M028 run below the build's sizes (the return path at 4 entries and
+  4 slots, write tracking at 16 write tags), and the M028 proof assumes a reset of at least two
+  clock edges, which the interface specification does not state.
 - `.ci/run` took 3,734 s on a machine that two layout runs and a parameter sweep shared, over the
   half hour aimed at.
-- Seven of the eight `make sweep` entries have not run with the reference model's line-age check
-  and remote ordering, and `epoch_age` has not run on four of the five entries that list it. No
-  sweep test wraps a 12-bit or 16-bit epoch counter, because `epoch_wrap_full` takes about 10
-  minutes at 12 bits and was left out of the lists.
+- No sweep test wraps a 12-bit or 16-bit epoch counter, because `epoch_wrap_full` takes about 10
+  minutes at 12 bits and was left out of the lists. It has run once, on the testbench from before
+  the line-age check.
 - The testbench's memory grows with the length of a run, to about 1 GB in `epoch_wrap_full`,
   where other tests stay under 100 MB. The source is not found.
 - The bit-level loop search of `make elab` needs more than 20 GB and was dropped, so combinational
