@@ -383,7 +383,7 @@ smallest swept sizes that bring it under.
      - 18,479 (57,009 at the large build)
      - 190.4 to 224.5 ps, 118.5 to 146.8 ps
      - 150 ps
-     - not laid out
+     - meets sign-off (see Routed runs)
    * - ``al1_cmb_accum`` (atomic unit)
      - large build
      - 17,249
@@ -461,6 +461,15 @@ leave out fill and tap cells. Every run routed every net with no router DRC viol
      - +712.1 / +35.3 ps
      - +1,153.9 / +33.2 ps
      - 140.2 to 163.1 ps
+     - meets sign-off
+   * - ``al1_cmb_ctrl``
+     - ``Waves 2 CmbEntries 4 WriteTags 32 LinkBytes 32``
+     - 150 ps
+     - 18,565
+     - 2,439.2 um2
+     - +37.4 / +62.2 ps
+     - +905.1 / +42.8 ps
+     - 152.5 to 183.0 ps
      - meets sign-off
    * - ``al1_mshr``
      - ``Mshrs 16 Waves 8 EpochW 6`` (small build)
@@ -571,9 +580,9 @@ build's sizes.
      - all known (14)
      - not possible at reduced sizes
    * - ``al1_cmb_ctrl``
-     - large build, and ``Waves 2 CmbEntries 4 WriteTags 32 LinkBytes 32``
-     - all known (11 each)
-     - not run
+     - ``Waves 2 CmbEntries 4 WriteTags 32 LinkBytes 32``, 150 ps run
+     - all known (12)
+     - not possible at reduced sizes
    * - ``al1_cmb_accum``
      - large build
      - all known (2)
@@ -588,8 +597,8 @@ build's sizes.
      - not run
      - not run
 
-The data banks and the L2 link have changed since the runs whose netlists are checked above, and
-the atomic unit was divided into its parts, so their rows do not speak for the present RTL. The
+The data banks and the L2 link have changed since the runs whose netlists are checked above, so
+their rows do not speak for the present RTL. The
 RTL of the register block, the epoch manager, the tag pipe, the MSHR file and the return path has
 not changed since. The epoch manager's carried acquire epoch is a payload output, because it is
 read from the wave table at the T stage's wave, which the check leaves unknown. The testbench's
