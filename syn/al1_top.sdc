@@ -33,6 +33,7 @@ set insertion_delays {
   al1_mshr 193
   {al1_cmb_ctrl Waves 2 CmbEntries 4 WriteTags 32 LinkBytes 32} 150
   {al1_cmb_data CmbEntries 4} 216
+  al1_cmb_accum 197
   {al1_store_path Waves 8} 300
 }
 
