@@ -386,11 +386,12 @@ smallest swept sizes that bring it under.
      - meets sign-off (see Routed runs)
    * - ``al1_cmb_accum`` (atomic unit)
      - large build
-     - 17,249
-     -
-     - none
-     - not laid out. ``make pnr PNR_STOP=cts`` stops at pin placement, because its 5,674 ports
-       need more positions than the 3,604 on the edge of a die at 40% utilization
+     - 17,287
+     - 249.6 to 294.3 ps, 165.3 to 203.5 ps, with pins one track apart at 30% utilization
+     - 197 ps
+     - not laid out. At two-track pin spacing and 40% utilization ``make pnr PNR_STOP=cts`` had
+       stopped at pin placement, because its 5,674 ports need more positions than the 3,604 on
+       the edge of that die
    * - ``al1_amo_alu`` (atomic unit)
      - large build (``Bytes 128``)
      - 24,300
