@@ -8,7 +8,8 @@ miss was issued, a wave keeps the epoch of its last acquire, and a lookup hits o
 older than the wave's epoch, so an acquire costs a few cycles whatever the cache size.
 
 The design is version 1.0 (`ID` reads 0x414C3110), which is not yet released, because the layout
-flow has taken only three units to sign-off (see Known issues).
+flow has taken only three units and one part of the atomic unit to sign-off, and a known fault
+remains (see Known issues).
 
 ```
   coalescer                                                        APB
@@ -120,21 +121,19 @@ Each figure was printed by `make test` at seed 1, by the test named with it.
 | `make model` | the six runs of its last full run and the 3-bit epoch run added since found no error |
 | `make sweep` | 45 tests on the eight builds, all passed at seeds 1 and 2, with the reference model's line-age check and remote ordering (see the sign-off reference) |
 | `make synth` | large build meets 2,222 ps before placement with +242.2 ps, and every pair of units has at least 222 ps |
-| `make pnr` | unit by unit, the atomic unit in four parts (see the sign-off reference); the register block, the epoch manager and the tag pipe meet sign-off, the L2 link met it before its last changes, no other unit has |
+| `make pnr` | unit by unit, the atomic unit in four parts (see the sign-off reference); the register block, the epoch manager, the tag pipe and the entry control (reduced sizes) meet sign-off, the L2 link met it before its last changes, no other unit or part has |
 | `make gates-reset`, `make gates` | every checked output known after reset on the netlists of nine units and parts, `smoke` passed on three (register block, epoch manager, tag pipe) |
 
 The sign-off results (`doc/signoff.rst`) give each run with its parameters and what was not run.
 
 ## Known issues
 
-- Not released, because only the register block, the epoch manager and the tag pipe meet
-  sign-off in layout. The L2 link met it before its last RTL changes. The data banks and store
-  path changed after their last runs, and the MSHR file and the atomic unit's four parts have no
-  run with the present SDC. The return path's detailed routing was stopped on both floorplans
-  tried, with 7,099 violations at 90% of its first pass on the wider one.
-- The combining accumulate stage has 5,674 ports, more than the pin positions on the edge of its
-  die at 40% utilization (3,604), so its `make pnr PNR_STOP=cts` stops at pin placement. The lane
-  ALU has no register and so no clock tree of its own to give its port clock latency.
+- Not released, because only the register block, the epoch manager, the tag pipe and the atomic
+  unit's entry control (at reduced sizes) meet sign-off in layout. The L2 link met it before its
+  last RTL changes. The data banks and store path changed after their last runs, and the MSHR
+  file, the accumulate stage, the lane ALU and the entry data have no run with the present SDC.
+  The return path's detailed routing has never finished. On the wider floorplan its first pass
+  left 11,497 violations, against 14,055 on the earlier one.
 - `make gates` passed `smoke` only with the netlists of the register block, the tag pipe and the
   epoch manager. `make gates-reset` cannot check the lane ALU and the combining entry data, which
   have no reset state or control output.
