@@ -714,6 +714,7 @@ endtask
 `include "tb_tests_wc.svh"
 `include "tb_tests_amoerr.svh"
 `include "tb_tests_remote.svh"
+`include "tb_tests_reset.svh"
 
 initial begin
   rst_n = 1'b1;
@@ -722,7 +723,8 @@ initial begin
   void'($urandom(seed));
   foreach (acq_pushed[w]) acq_pushed[w] = 0;
   $display("test %s seed %0d build %s", test_name, seed, Large ? "large" : "small");
-  do_reset();
+  if (test_name == "reset_short") reset_short_power_up();
+  else do_reset();
   test_go = 1'b1;
 
   @(posedge clk);
