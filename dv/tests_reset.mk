@@ -1,0 +1,1 @@
+RESET_TESTS := reset_short
