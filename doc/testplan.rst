@@ -673,6 +673,45 @@ and ``atomic_random`` on ``ReadOfResultRow`` and ``wc_inplace`` on the wrapper's
 the assertions, the four failing tests found no wrong data at the link, and in ``wc_stage_race`` no beat waited for the write of its result, which that test now
 requires on both builds.
 
+Reset tests
+-----------
+
+The interface specification gives no minimum length of ``rst_ni``, and the other tests hold it
+low for four rising edges or more. ``reset_short`` holds it for one edge or two. Every reset of the
+test is asserted an eighth of a clock period after a rising edge, or before the first edge at
+power-up, and released at the falling edge after its last edge in reset. A reset asserted and
+released between two rising edges is not tested, because the specification does not say whether
+it is allowed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Traffic and checks
+   * - ``reset_short``
+     - The power-up reset lasts one edge, and a load, store or system release, chosen by the seed,
+       is offered through it and must be taken in the first cycle after it. Then come 36 resets
+       (up to 48 when the aims below are not yet met) in mid-traffic of device and system loads,
+       stores, device and system atomics, releases and acquires of every scope, and remote
+       writes, with acknowledgements 20 to 150 cycles late. Every third reset lasts two edges and
+       the others one. Before each reset a store and a request of the same wave go back to back,
+       followed by two random requests, and the reset is asserted while the second request is
+       at T or at C. The test aims at a workgroup, device and system release, a store and an
+       acquire at each stage under either length, and fails unless every one of these 20 cases
+       was met and unless half the resets found stores that the L2 had not performed and
+       releases outstanding. The request offered at the reset stays through it and must be
+       taken in the first cycle after it. The L2 model and the reference model restart in the
+       state that the specification gives after reset, so every store that the L2 had not
+       performed is lost and every load must return values no older than the L2 held at the
+       reset. Loads of every line, a store and a release of each scope and random traffic
+       follow, and once the block is quiet the hit, miss, acquire and release counters must
+       match the reference model's counts since the reset and ``ERR_STATUS`` must read zero.
+
+``reset_short`` passed on both builds at seeds 1 to 4. At seed 1 it took 28 s on the large build
+and 26 s on the small one, each with 36 resets, every one of which met stores not yet performed
+and releases outstanding.
+
 Returning-atomic error tests
 ----------------------------
 
