@@ -648,13 +648,19 @@ the take order. The slot data are free.
 
 The M028 miter feeds both write tracking units from ``al1_tag_pipe`` with free inputs, and proves
 that outside reset a release op at T or C is a valid front-side op. Reset is asserted in the first
-cycle, and every reset lasts at least two clock edges, as every reset in the testbench does. The
+cycle, and every reset lasts at least two clock edges, as the resets of every top-level test but
+``reset_short`` do. The
 valid bits at T and C clear at once in reset while the op registers hold, so the mutant can decode
 a release in reset and write an entry of the stray-wave FIFO. The register match therefore
 compares that FIFO only in its occupied places. With resets of a single clock edge allowed, a
 bounded run of the same miter finds an output mismatch two cycles after a reset of one edge at
 power-up, so the proof rests on the two-edge reset. The interface specification gives no minimum
-reset length.
+reset length. ``reset_short`` applies resets of one edge, and with M028 applied to a copy of the
+design it failed on the small build at seeds 1 to 4, at seed 1 through ``make mutants`` with the
+row naming ``small/reset_short`` in a working copy of the table, and at the other seeds on the
+same testbench. Each time the first reset in mid-traffic lasted one edge with a workgroup release
+at T and a store of the same wave at C, and after it the release lane offered a completion for
+that wave, which had no release outstanding. The table still names ``large/dr3_release``.
 
 Each miter was also run once in bmc mode, with the register match left out, against a fault that
 the tests kill, and failed on an output. M018 (the next bit of an entry set instead of cleared at
