@@ -708,8 +708,8 @@ it is allowed.
        follow, and once the block is quiet the hit, miss, acquire and release counters must
        match the reference model's counts since the reset and ``ERR_STATUS`` must read zero.
 
-``reset_short`` passed on both builds at seeds 1 to 4. At seed 1 it took 28 s on the large build
-and 26 s on the small one, each with 36 resets, every one of which met stores not yet performed
+``reset_short`` passed on both builds at seeds 1 to 4. At seed 1 it took 29 s on the large build
+and 27 s on the small one, each with 36 resets, every one of which met stores not yet performed
 and releases outstanding.
 
 Returning-atomic error tests
