@@ -628,28 +628,35 @@ ran at seed 1.
    * - Outcome
      - Rows
    * - killed
-     - 26
+     - 27
    * - survived, proved equivalent with eqy
      - M005 (reset value of the assembly error flag, response buffer at 4 MSHRs, 4 write tags and
        2 response lines, proved from reset), M026 (sweeper debt compare, epoch manager at the small
        build's sizes)
    * - survived, proved equivalent with an sby miter
      - M017 (next bit of an entry set instead of cleared at its pop, return path at 2 waves, 4
-       return entries and 4 return slots), M028 (any valid op, or any op with the front-side
-       source, counts as a front-side op at C, write tracking at the small build's sizes with 16
-       write tags, fed by a tag pipe at 2 sets and 2 ways)
+       return entries and 4 return slots)
    * - survived, waived
      - none
 
 M030 left the table because its line is gone, and M033 was drawn in its place.
 
-M017 and M028 were waived, on reasoning from the code, until the two miters below proved them.
-Since then only ``make mutants MUTANTS="M017 M028" JOBS=2`` has run, which took 858 s, 817 s of
-them for the build of the large testbench. Both rows survived their tests (``random_mix`` and
-``dr3_release``, each of which also passed without a fault) and were proved equivalent. The
-other rows' outcomes come from the last run of the full target.
+M017 and M028 were waived, on reasoning from the code, until M017 was proved by the miter below
+and M028 was killed by ``reset_short``. Since then only ``make mutants MUTANTS="M017 M028"
+JOBS=2`` has run for M017, which took 858 s, 817 s of them for the build of the large testbench,
+and ``make mutants MUTANTS="M028" JOBS=2`` for M028, which took 734 s. M017 survived
+``random_mix``, which also passed without a fault, and was proved equivalent. The other rows'
+outcomes come from the last run of the full target.
 
-Each miter drives the original unit and the mutated copy with the same inputs and asserts that
+M028 lets any valid op, or any op with the front-side source, count as a front-side op at C. It
+survives every test whose resets last two clock edges or more, and a miter of two write tracking
+units fed by a tag pipe proved it equivalent under that reset length. The interface specification
+gives no minimum reset length, so the row names ``small/reset_short``, whose resets of one edge
+kill it. With a workgroup release at T and a store of the same wave at C when such a reset comes,
+the release lane afterwards offers a completion for a wave with no release outstanding. The test
+killed it at seeds 1 to 4.
+
+The miter drives the original unit and the mutated copy with the same inputs and asserts that
 every output matches in every cycle. It also asserts that every register matches, which closes
 the k-induction at depth 2 with Bitwuzla. Registers without a reset start from one value common
 to both copies, as eqy matches them.
@@ -661,29 +668,11 @@ it while the entry is not live, and the append that makes the entry live again c
 harness's limits apply: reset in the first cycle only, waves 0 to 2, and lanes 0 to 3 carrying
 the take order. The slot data are free.
 
-The M028 miter feeds both write tracking units from ``al1_tag_pipe`` with free inputs, and proves
-that outside reset a release op at T or C is a valid front-side op. Reset is asserted in the first
-cycle, and every reset lasts at least two clock edges, as the resets of every top-level test but
-``reset_short`` do. The
-valid bits at T and C clear at once in reset while the op registers hold, so the mutant can decode
-a release in reset and write an entry of the stray-wave FIFO. The register match therefore
-compares that FIFO only in its occupied places. With resets of a single clock edge allowed, a
-bounded run of the same miter finds an output mismatch two cycles after a reset of one edge at
-power-up, so the proof rests on the two-edge reset. The interface specification gives no minimum
-reset length. ``reset_short`` applies resets of one edge, and with M028 applied to a copy of the
-design it failed on the small build at seeds 1 to 4, at seed 1 through ``make mutants`` with the
-row naming ``small/reset_short`` in a working copy of the table, and at the other seeds on the
-same testbench. Each time the first reset in mid-traffic lasted one edge with a workgroup release
-at T and a store of the same wave at C, and after it the release lane offered a completion for
-that wave, which had no release outstanding. The table still names ``large/dr3_release``.
-
-Each miter was also run once in bmc mode, with the register match left out, against a fault that
-the tests kill, and failed on an output. M018 (the next bit of an entry set instead of cleared at
-its append) failed at step 10 of the return path miter, and M023 (any op at C of a wave without a
-pending release flips its phase) at step 3 of the write tracking miter. In the run above, beside
-the testbench build, the M017 proof took 303 s (124 s processor time) and the M028 proof 69 s
-(35 s processor time). ``make equiv JOBS=2`` then proved M005, M026, M017 and M028 one after
-another in 641 s.
+The miter was also run once in bmc mode, with the register match left out, against M018 (the
+next bit of an entry set instead of cleared at its append), which the tests kill, and failed on an
+output at step 10. In the run above, beside the testbench build, the M017 proof took 303 s (124 s
+processor time). ``make equiv JOBS=2`` proved M005, M026, M017 and the since removed M028 miter
+one after another in 641 s.
 
 ``dv/planted_faults.tsv`` holds four more deliberate test bugs, chosen by hand rather than drawn, to
 show that the reference model's checks of returning-atomic errors catch a faulty design. ``make

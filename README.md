@@ -117,7 +117,7 @@ Each figure was printed by `make test` at seed 1, by the test named with it.
 | `make test` | 194 tests, all passed |
 | `make coverage` | lines 99.65%, branches 99.04%, 89 of 89 cover points (goals 90%, 90%, every one) |
 | `make formal` | nine proofs pass, three of them bounded (`epoch_window_line` at depth 32, `epoch_release` at 18, `epoch_release_four_places` at 20) |
-| `make mutants` | 26 of the 30 drawn faults killed, 2 proved equivalent with eqy and 2 with SymbiYosys miters, none waived, and the 4 planted faults killed |
+| `make mutants` | 27 of the 30 drawn faults killed, 2 proved equivalent with eqy and 1 with a SymbiYosys miter, none waived, and the 4 planted faults killed |
 | `make model` | the six runs of its last full run and the 3-bit epoch run added since found no error |
 | `make sweep` | 45 tests on the eight builds, all passed at seeds 1 and 2, with the reference model's line-age check and remote ordering (see the sign-off reference) |
 | `make synth` | large build meets 2,222 ps before placement with +242.2 ps, and every pair of units has at least 222 ps |
@@ -173,9 +173,9 @@ The sign-off results (`doc/signoff.rst`) give each run with its parameters and w
 - The reference model's line-age check counts epoch advances from the ports as a lower bound,
   gives a read that leaves after a later load of its line to that later load, and does not check
   returning atomics.
-- The proofs of mutants M017 and M028 run below the build's sizes (the return path at 4 entries and
-  4 slots, write tracking at 16 write tags), and the M028 proof assumes a reset of at least two
-  clock edges, which the interface specification does not state.
+- The proof of mutant M017 runs the return path at 4 entries and 4 slots, below the build's sizes.
+- The interface specification sets no minimum reset length. `reset_short` tests resets of one and
+  two clock edges, and a reset asserted and released between two rising edges is not tested.
 - `.ci/run` took 3,734 s on a machine that two layout runs and a parameter sweep shared, over the
   half hour aimed at.
 - No sweep test wraps a 12-bit or 16-bit epoch counter, because `epoch_wrap_full` takes about 10
