@@ -2,8 +2,9 @@ Sign-off results
 ================
 
 Version 1.0 is not signed off. The large build meets 2,222 ps in ``make synth`` before placement,
-with at least 222 ps on every path between units, and ``make pnr`` has taken two units, the register
-block and the epoch manager, to sign-off on their present RTL. The use-case figures that
+with at least 222 ps on every path between units, and ``make pnr`` has taken three units (the
+register block, the epoch manager and the tag pipe) and two parts of the atomic unit, the lane ALU
+and the entry control at reduced sizes, to sign-off on their present RTL. The use-case figures that
 ``make test`` measures are listed in the README with the test that measures each. Every figure
 below was printed by the make target named with it, at seed 1 where a seed applies. A run that a
 later run of the same target and parameters replaced has no row.
@@ -13,9 +14,8 @@ Continuous integration
 
 ``.ci/run`` runs ``make lint test coverage elab formal mutants`` one target at a time and prints
 the time of each. The times below come from one run on a clean clone with an empty home folder, on
-an 8-core machine with 23 GiB of memory that two layout runs and a parameter sweep shared, with
-more than 20 GB of swap in use at times. The six targets took 3,734 s together, over the half hour
-aimed at. Most of the time went to building testbenches while the machine was swapping.
+an 8-core machine with 23 GiB of memory that two layout runs shared, with up to 25 GB of swap in
+use. The six targets took 2,272 s together, over the half hour aimed at.
 
 .. list-table::
    :header-rows: 1
@@ -25,23 +25,23 @@ aimed at. Most of the time went to building testbenches while the machine was sw
      - Time
      - Result in that run
    * - ``make lint``
-     - 14 s
+     - 13 s
      - passed
    * - ``make test``
-     - 2,406 s
-     - 194 tests, all passed
+     - 1,276 s
+     - 200 tests, 199 passed, and ``large/write_error_remote_wg`` failed as a listed known issue
    * - ``make coverage``
-     - 14 s
+     - 11 s
      - goals met (see Coverage)
    * - ``make elab``
-     - 22 s
+     - 15 s
      - passed
    * - ``make formal``
-     - 216 s
+     - 102 s
      - nine proofs passed (see Formal proofs)
    * - ``make mutants``
-     - 1,062 s
-     - passed (see Mutants)
+     - 855 s
+     - passed, 31 rows killed and 3 proved equivalent (see Mutants)
 
 The targets outside CI took the following times.
 
@@ -395,11 +395,9 @@ smallest swept sizes that bring it under.
    * - ``al1_amo_alu`` (atomic unit)
      - large build (``Bytes 128``)
      - 24,300
-     -
-     - none
-     - not laid out. The lane ALU has no register, so it has no clock tree and ``make pnr
-       PNR_STOP=cts`` stops with no clock arrival to report. Its port latency must come from the
-       accumulate stage's registers around it
+     - no clock
+     - 0 ps, no clock
+     - meets sign-off (see Routed runs)
    * - ``al1_cmb_data`` (atomic unit)
      - ``CmbEntries 4``
      - 31,361 (121,807 at the large build)
@@ -472,6 +470,15 @@ leave out fill and tap cells. Every run routed every net with no router DRC viol
      - +905.1 / +42.8 ps
      - 152.5 to 183.0 ps
      - meets sign-off
+   * - ``al1_amo_alu``
+     - large build
+     - 0 ps, no clock
+     - 25,074
+     - 2,578.6 um2
+     - +187.5 / +165.2 ps
+     - +759.9 / +125.2 ps
+     - no clock
+     - meets sign-off, with its pins one track apart at 30% utilization
    * - ``al1_mshr``
      - ``Mshrs 16 Waves 8 EpochW 6`` (small build)
      - ideal clock
@@ -642,11 +649,9 @@ ran at seed 1.
 M030 left the table because its line is gone, and M033 was drawn in its place.
 
 M017 and M028 were waived, on reasoning from the code, until M017 was proved by the miter below
-and M028 was killed by ``reset_short``. Since then only ``make mutants MUTANTS="M017 M028"
-JOBS=2`` has run for M017, which took 858 s, 817 s of them for the build of the large testbench,
-and ``make mutants MUTANTS="M028" JOBS=2`` for M028, which took 734 s. M017 survived
-``random_mix``, which also passed without a fault, and was proved equivalent. The other rows'
-outcomes come from the last run of the full target.
+and M028 was killed by ``reset_short``. The outcomes above are those of the full target in the
+``.ci/run`` above, in which the 27 drawn and 4 planted rows that its tests kill were killed and
+M005, M026 and M017 were proved equivalent.
 
 M028 lets any valid op, or any op with the front-side source, count as a front-side op at C. It
 survives every test whose resets last two clock edges or more, and a miter of two write tracking
@@ -670,8 +675,8 @@ the take order. The slot data are free.
 
 The miter was also run once in bmc mode, with the register match left out, against M018 (the
 next bit of an entry set instead of cleared at its append), which the tests kill, and failed on an
-output at step 10. In the run above, beside the testbench build, the M017 proof took 303 s (124 s
-processor time). ``make equiv JOBS=2`` proved M005, M026, M017 and the since removed M028 miter
+output at step 10. In a run of ``make mutants MUTANTS="M017 M028" JOBS=2``, beside the testbench
+build, the M017 proof took 303 s (124 s processor time). ``make equiv JOBS=2`` proved M005, M026, M017 and the since removed M028 miter
 one after another in 641 s.
 
 ``dv/planted_faults.tsv`` holds four more deliberate test bugs, chosen by hand rather than drawn, to
@@ -794,7 +799,8 @@ Coverage
 --------
 
 ``make coverage`` ran on the data of the full ``make test`` at seed 1 of the ``.ci/run`` above,
-in which every test passed. ``dv/coverage_waivers.txt`` is empty.
+in which every test passed but ``large/write_error_remote_wg``, a listed known issue whose data
+the target leaves out. ``dv/coverage_waivers.txt`` is empty.
 
 .. list-table::
    :header-rows: 1
@@ -805,8 +811,8 @@ in which every test passed. ``dv/coverage_waivers.txt`` is empty.
      - Total
      - Goal
    * - Lines of ``rtl/``
-     - 1,991
-     - 1,998 (99.65%)
+     - 1,995
+     - 2,002 (99.65%)
      - 90%
    * - Branches of ``rtl/``
      - 719

@@ -8,7 +8,7 @@ miss was issued, a wave keeps the epoch of its last acquire, and a lookup hits o
 older than the wave's epoch, so an acquire costs a few cycles whatever the cache size.
 
 The design is version 1.0 (`ID` reads 0x414C3110), which is not yet released, because the layout
-flow has taken only three units and one part of the atomic unit to sign-off, and a known fault
+flow has taken only three units and two parts of the atomic unit to sign-off, and a known fault
 remains (see Known issues).
 
 ```
@@ -114,29 +114,31 @@ Each figure was printed by `make test` at seed 1, by the test named with it.
 
 | Target | State of the design |
 | --- | --- |
-| `make test` | 194 tests, all passed |
-| `make coverage` | lines 99.65%, branches 99.04%, 89 of 89 cover points (goals 90%, 90%, every one) |
+| `make test` | 200 tests, 199 passed, and `large/write_error_remote_wg` failed as a listed known issue |
+| `make coverage` | lines 99.65% (1,995 of 2,002), branches 99.04% (719 of 726), 89 of 89 cover points (goals 90%, 90%, every one) |
 | `make formal` | nine proofs pass, three of them bounded (`epoch_window_line` at depth 32, `epoch_release` at 18, `epoch_release_four_places` at 20) |
 | `make mutants` | 27 of the 30 drawn faults killed, 2 proved equivalent with eqy and 1 with a SymbiYosys miter, none waived, and the 4 planted faults killed |
 | `make model` | the six runs of its last full run and the 3-bit epoch run added since found no error |
 | `make sweep` | 45 tests on the eight builds, all passed at seeds 1 and 2, with the reference model's line-age check and remote ordering (see the sign-off reference) |
 | `make synth` | large build meets 2,222 ps before placement with +242.2 ps, and every pair of units has at least 222 ps |
-| `make pnr` | unit by unit, the atomic unit in four parts (see the sign-off reference); the register block, the epoch manager, the tag pipe and the entry control (reduced sizes) meet sign-off, the L2 link met it before its last changes, no other unit or part has |
+| `make pnr` | unit by unit, the atomic unit in four parts (see the sign-off reference); the register block, the epoch manager, the tag pipe, the lane ALU and the entry control (reduced sizes) meet sign-off, the L2 link met it before its last changes, no other unit or part has |
 | `make gates-reset`, `make gates` | every checked output known after reset on the netlists of nine units and parts, `smoke` passed on three (register block, epoch manager, tag pipe) |
 
 The sign-off results (`doc/signoff.rst`) give each run with its parameters and what was not run.
 
 ## Known issues
 
-- Not released, because only the register block, the epoch manager, the tag pipe and the atomic
-  unit's entry control (at reduced sizes) meet sign-off in layout. The L2 link met it before its
-  last RTL changes. The data banks and store path changed after their last runs, and the MSHR
-  file, the accumulate stage, the lane ALU and the entry data have no run with the present SDC.
+- Not released, because only the register block, the epoch manager, the tag pipe, the lane ALU
+  and the atomic unit's entry control (at reduced sizes) meet sign-off in layout. The L2 link met
+  it before its last RTL changes. The data banks and store path changed after their last runs,
+  and the MSHR file, the accumulate stage and the entry data have no finished run with the present
+  SDC.
   The return path's detailed routing has never finished. On the wider floorplan its first pass
   left 11,497 violations, against 14,055 on the earlier one.
 - `make gates` passed `smoke` only with the netlists of the register block, the tag pipe and the
   epoch manager. `make gates-reset` cannot check the lane ALU and the combining entry data, which
-  have no reset state or control output.
+  have no reset state or control output. `make gates` runs that check first and was not run for
+  the lane ALU.
 - The tests accept any outcome that the interface specification and register reference leave open:
   the record of two front-side causes in one request or of two errors in one cycle, whether each
   beat of an error data response reports `LINK_DATA` again, whether a cut-off response also sets
@@ -176,8 +178,7 @@ The sign-off results (`doc/signoff.rst`) give each run with its parameters and w
 - The proof of mutant M017 runs the return path at 4 entries and 4 slots, below the build's sizes.
 - The interface specification sets no minimum reset length. `reset_short` tests resets of one and
   two clock edges, and a reset asserted and released between two rising edges is not tested.
-- `.ci/run` took 3,734 s on a machine that two layout runs and a parameter sweep shared, over the
-  half hour aimed at.
+- `.ci/run` took 2,272 s on a machine that two layout runs shared, over the half hour aimed at.
 - No sweep test wraps a 12-bit or 16-bit epoch counter, because `epoch_wrap_full` takes about 10
   minutes at 12 bits and was left out of the lists. It has run once, on the testbench from before
   the line-age check.
