@@ -389,9 +389,10 @@ smallest swept sizes that bring it under.
      - 17,287
      - 249.6 to 294.3 ps, 165.3 to 203.5 ps, with pins one track apart at 30% utilization
      - 197 ps
-     - not laid out. At two-track pin spacing and 40% utilization ``make pnr PNR_STOP=cts`` had
-       stopped at pin placement, because its 5,674 ports need more positions than the 3,604 on
-       the edge of that die
+     - not laid out. A run at 197 ps was stopped in floorplanning to leave the machine to the
+       return path's router. At two-track pin spacing and 40% utilization ``make pnr
+       PNR_STOP=cts`` had stopped at pin placement, because its 5,674 ports need more positions
+       than the 3,604 on the edge of that die
    * - ``al1_amo_alu`` (atomic unit)
      - large build (``Bytes 128``)
      - 24,300
