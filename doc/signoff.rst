@@ -355,8 +355,9 @@ smallest swept sizes that bring it under.
      - large build
      - 32,418, 17 macros
      - 379.2 to 469.3 ps, 264.9 to 360.4 ps
-     - 300 ps
-     - stopped in detailed routing on two floorplans (see Stopped runs)
+     - 264 ps, routed tree
+     - routed on the wider floorplan at 300 ps and failed fast-corner output hold (see Routed
+       runs), not laid out at 264 ps
    * - ``al1_data_banks``
      - ``Banks 2``
      - 34,182, 8 macros (48,072 at the large build in ``make synth``)
@@ -471,6 +472,21 @@ leave out fill and tap cells. Every run routed every net with no router DRC viol
      - +905.1 / +42.8 ps
      - 152.5 to 183.0 ps
      - meets sign-off
+   * - ``al1_ret_path``
+     - large build
+     - 300 ps
+     - 39,075, 17 macros
+     - 9,965.1 um2
+     - +257.7 / +80.9 ps
+     - +1,106.4 / -6.1 ps
+     - 264.3 to 362.2 ps
+     - fails. Fast-corner hold fails by up to 6.1 ps on 254 endpoints (-647.7 ps in total).
+       The worst paths run from a register straight to a response output (``rsp_o``), because
+       the routed tree starts 11.9% before the figure, so the SDC now takes 264 ps. On the wider
+       floorplan, with 3,496 hold buffers from repair after the clock tree. Detailed routing left
+       11,497 violations after its first pass, 1,657 after the second, 1,065 after the third and
+       26 after the fourth, and none at its end, after 2 hours 19 minutes with the router at up
+       to 17.2 GB
    * - ``al1_amo_alu``
      - large build
      - 0 ps, no clock
@@ -512,15 +528,6 @@ Stopped runs
      - Parameters
      - Port clock latency
      - State when stopped
-   * - ``al1_ret_path``
-     - large build
-     - 300 ps
-     - With a 10 um horizontal and 4 um vertical macro halo, 30% utilization and 0.50 placement
-       density (the present configuration), on a core of 31,199.6 um2. Hold repair after the
-       clock tree inserted 3,496 buffers on 2,134 endpoints, and repair after global routing found
-       no setup or hold violation. The router was killed for memory once at 40% of its first
-       pass (2,622 violations), and the rerun from global routing was stopped after 1 hour 2
-       minutes at 90% of its first pass with 7,099 violations, while the machine was swapping.
    * - ``al1_ret_path``
      - large build, earlier floorplan
      - 300 ps

@@ -22,10 +22,11 @@ if {$clocked} {
 # ratio of the tag pipe's routed tree to its unrepaired one, because a port latency taken from the
 # unrepaired tree failed output hold at the fast corner on the tag pipe. The register block and
 # the epoch manager take their routed trees, because their first runs routed to trees longer than
-# the scaled figure.
+# the scaled figure. The return path takes its routed tree, because its run at 300 ps routed to a
+# tree 11.9% shorter and failed fast-corner output hold.
 set insertion_delays {
   al1_tag_pipe 245
-  al1_ret_path 300
+  al1_ret_path 264
   {al1_data_banks Banks 2} 324
   {al1_link RspLines 4} 231
   al1_regs 123
