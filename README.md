@@ -133,8 +133,9 @@ The sign-off results (`doc/signoff.rst`) give each run with its parameters and w
   it before its last RTL changes. The data banks and store path changed after their last runs,
   and the MSHR file, the accumulate stage and the entry data have no finished run with the present
   SDC.
-  The return path's detailed routing has never finished. On the wider floorplan its first pass
-  left 11,497 violations, against 14,055 on the earlier one.
+  The return path routed on the wider floorplan with no DRC violation, but failed fast-corner
+  output hold by 6.1 ps, because its routed tree starts 11.9% before the 300 ps port clock
+  latency. The SDC now gives it its routed tree's 264 ps, which no run has used yet.
 - `make gates` passed `smoke` only with the netlists of the register block, the tag pipe and the
   epoch manager. `make gates-reset` cannot check the lane ALU and the combining entry data, which
   have no reset state or control output. `make gates` runs that check first and was not run for
