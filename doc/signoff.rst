@@ -583,7 +583,7 @@ build's sizes.
      - all known (7)
      - not run
    * - ``al1_ret_path``
-     - large build
+     - 300 ps run on the wider floorplan
      - all known (4)
      - not run
    * - ``al1_data_banks``
