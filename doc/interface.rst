@@ -86,9 +86,12 @@ Clock and reset
 ---------------
 
 One clock, ``clk_i``, serves the cache and the link. ``rst_ni`` is an active-low asynchronous reset
-of the whole block, and the L2 partner must be reset together with it. While ``rst_ni`` is low no
-port accepts a transfer: ``req_ready_o`` is low, no valid output is asserted and no credit is
-returned.
+of the whole block, and the L2 partner must be reset together with it. It may be asserted at any
+time. It must be released synchronously to ``clk_i`` like the other inputs, by a reset synchronizer
+in the system, because it also drives logic such as ``apb_pready_o``. Its release is timed with the
+same input budget as every other port. The low time has no minimum, and a pulse that falls and rises
+between two rising edges also resets the whole block. While ``rst_ni`` is low no port accepts a
+transfer: ``req_ready_o`` is low, no valid output is asserted and no credit is returned.
 
 A reset discards every operation in flight. Afterwards the cache is empty, the epoch counter and
 every wave's acquire epoch are zero, no release is pending, the L1 holds ``ReqCredits`` request
@@ -197,7 +200,8 @@ A request names one line. Its fields are:
 
 The block accepts at most one request per cycle. ``req_ready_o`` is computed at the first pipeline
 stage from the needs of the request that is offered, so it may depend on ``req_valid_i`` and
-``req_i``. A valid request is always accepted eventually.
+``req_i``. A valid request is always accepted eventually. The coalescer may change or withdraw a
+request that has not been accepted.
 
 Lane *k* of a request is the 32-bit word *k* of the line. A lane is requested when any of its four
 byte-enable bits is set.
@@ -211,12 +215,16 @@ Load
 
 Store
    Writes the enabled bytes. A store has no response. A release of the same wave is its fence.
+   A store with an empty mask is legal and is handled as any other store. It joins or opens a
+   write-combining entry, the next release of its wave waits for that entry's write, and a
+   failure of that write is reported to its wave.
 
 Acquire
    Makes data that other agents released visible to the wave. Workgroup, device and system scope
    behave alike at the L1, and a system-scope acquire also sends a system-acquire message to the
    L2. The completion does not wait for that message. An acquire completes on the acquire lane at
-   most four cycles after its front-side handshake when the lane is ready.
+   most four cycles after its front-side handshake, not counting cycles in which the acquire lane
+   holds a completion that is not accepted.
 
 Release
    Completes on the release lane once every store of the wave that was accepted before the
@@ -252,9 +260,9 @@ Every wave slot holds the epoch of its last acquire. Each cached line holds the 
 miss was issued. A load hits only if the line's epoch is not older than the wave's acquire epoch.
 The following rules hold at the ports and are what the reference model checks.
 
-* A load word returns a value that is not older than the value the L2 held when the wave's last
-  acquire completed (or at reset), and not newer than the newest value that exists when the
-  response is sent.
+* A load word returns a value that is not older than the value the L2 held when the front side
+  accepted the wave's last legal acquire (or at reset), and not newer than the newest value that
+  exists when the response is sent.
 * Stores accepted by the L1 are visible to every wave of the L1 that issues a load after them. A
   wave always sees its own earlier stores.
 * A system-scope load always reads the L2. Its miss counts as a miss tagged with the current
@@ -316,9 +324,12 @@ order in which the L2 performs the L1's link messages. The cases below give the 
        from before it, and a later atomic is applied to that value and returns it as its old
        value.
    * - pending reduction or atomic, and a remote write or reduction to the same word
-     - The order between them is free. The L2 applies each of them once and whole, and a
-       returning atomic returns the value just before it in the L2's order. The cases are listed
-       under "Remote operations on the same word" in the atomic unit reference.
+     - The order between them is free. The L2 applies each operation that it performs once and
+       whole, and a returning atomic returns the value just before it in the L2's order. A
+       workgroup atomic performed in place acts toward remote units as a store of its result, so
+       a remote write or reduction applied between the line's fill and that store is overwritten
+       on the atomic's words. The cases are listed under "Remote operations on the same word" in
+       the atomic unit reference.
 
 Requests of different waves to different lines are independent, except that they share the
 pipeline, the MSHRs and the link queues. The order in which different waves' responses and
@@ -351,7 +362,30 @@ Request channel
 ~~~~~~~~~~~~~~~
 
 The L1 sends a request only while it holds a request credit and spends one per request. The L2
-returns one credit in every cycle in which ``link_req_credit_i`` is high.
+returns one credit in every cycle in which ``link_req_credit_i`` is high. A request
+(``link_req_t``) has these fields:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``kind``
+     - 3
+     - request kind, one of those in the table below
+   * - ``tag``
+     - 7
+     - link tag
+   * - ``line``
+     - 41
+     - line address
+   * - ``amo``
+     - 4
+     - opcode of a ``LINK_REDUCE`` or ``LINK_ATOMIC``, unused by other kinds
+   * - ``amo_wide``
+     - 1
+     - 64-bit operation of a ``LINK_REDUCE`` or ``LINK_ATOMIC``, unused by other kinds
 
 .. list-table::
    :header-rows: 1
@@ -385,12 +419,13 @@ returns one credit in every cycle in which ``link_req_credit_i`` is high.
      - none
      - acknowledgement
 
-A read uses the tag ``{0, MSHR index}``. Every other kind uses a tag ``{1, index}`` from a pool of
-``WriteTags`` tags. A tag is not reused before its response has completed. A write, reduction or
-atomic whose response carries the error flag also keeps its tag until the invalidate of its line
-has entered the pipeline (see Errors), so the request channel can pause while every write tag is
-held this way. A response carries the error flag when it is an acknowledgement with the flag, an
-atomic data response with the flag on any beat, or a response cut off by a non-continuing beat.
+The tag is 7 bits wide in both builds. A read's tag is its MSHR index with bit 6 clear. Every other
+kind takes a write tag from a pool of ``WriteTags``, and a write tag is its index in the pool with
+bit 6 set. A tag is not reused before its response has completed. A write, reduction or atomic whose
+response carries the error flag also keeps its tag until the invalidate of its line has entered the
+pipeline (see Errors), so the request channel can pause while every write tag is held this way. A
+response carries the error flag when it is an acknowledgement with the flag, an atomic data response
+with the flag on any beat, or a response cut off by a non-continuing beat.
 
 Write-data channel
 ~~~~~~~~~~~~~~~~~~
@@ -404,10 +439,32 @@ beat spends a write-data credit, and the L2 returns one in every cycle in which
 Response channel
 ~~~~~~~~~~~~~~~~
 
-The L2 sends a beat only while it holds a response credit, and every beat spends one. A data
-response is LinkBeats beats with ``beat`` counting from zero, and no beat of another response comes
-between them, although cycles without a beat may. An acknowledgement is one beat with ``beat`` zero.
-Responses for different tags come in any order.
+The L2 sends a beat only while it holds a response credit, and every beat spends one. A beat
+(``link_rsp_t``) has the fields below. Beat *k* of a data response carries line bytes
+``k*LinkBytes`` to ``(k+1)*LinkBytes - 1`` on ``link_rsp_data_i`` in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``tag``
+     - 7
+     - tag of the request that is answered
+   * - ``kind``
+     - 1
+     - ``LINK_RSP_DATA`` or ``LINK_RSP_ACK``
+   * - ``error``
+     - 1
+     - error flag
+   * - ``beat``
+     - 2
+     - beat index of a data response, zero for an acknowledgement
+
+A data response is LinkBeats beats with ``beat`` counting from zero, and no beat of another
+response comes between them, although cycles without a beat may. An acknowledgement is one beat
+with ``beat`` zero. Responses for different tags come in any order.
 
 The L1 raises ``link_rsp_credit_o`` for one cycle per credit it returns. It returns the credit of
 a data beat when the beat's buffer space is free again, and the credit of an acknowledgement at
@@ -493,12 +550,13 @@ Errors
 
 An illegal request has no memory effect. A request is illegal when its operation is unknown
 (``ERR_BAD_OP``), its scope is 3 (``ERR_BAD_SCOPE``), its wave slot is at or above ``Waves``
-(``ERR_BAD_WAVE``), or it is an atomic with an opcode above 7 (``ERR_BAD_AMO``), a byte mask
-that is not made of whole words (``ERR_AMO_MASK``) or, at 64 bits, of whole aligned 8-byte pairs
-(``ERR_AMO_ALIGN``). An illegal load or returning atomic returns in order with the error flag,
-zero data and its lanes. An illegal acquire or release
-completes on its lane with the error flag and changes nothing. Any other illegal request sets the
-sticky error status with its cause and line, and raises ``irq_o`` when the interrupt is enabled.
+(``ERR_BAD_WAVE``), or it is an atomic with an opcode above 7 (``ERR_BAD_AMO``), a byte mask that is
+not made of whole words (``ERR_AMO_MASK``) or, at 64 bits, of whole aligned 8-byte pairs
+(``ERR_AMO_ALIGN``). A request with several of these causes reports only the first of them in the
+order given. An illegal load or returning atomic returns in order with the error flag, zero data and
+its lanes. An illegal acquire or release completes on its lane with the error flag and changes
+nothing. Any other illegal request sets the sticky error status with its cause and line, and raises
+``irq_o`` when the interrupt is enabled.
 
 A data response with the error flag returns the error flag to every load waiting for the line and
 installs nothing. An acknowledgement with the error flag means the write was not performed. The
