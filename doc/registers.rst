@@ -187,8 +187,9 @@ Control
      - 0
      - Sweeper pacing. When nonzero, the sweeper asks for one more set visit every
        ``SWEEP_PACE`` cycles on top of its automatic pacing, and a visit that is asked for is
-       made in the next pipe slot that no request, fill or store takes. Zero selects the
-       automatic pacing alone.
+       made in the next pipe slot that no request, fill or store takes. Asked visits do not
+       accumulate. At most one waits for a free slot, and any sweeper visit clears it. Zero
+       selects the automatic pacing alone.
 
 .. list-table:: TIMEOUT (0x014), read-write
    :header-rows: 1
@@ -201,11 +202,15 @@ Control
    * - 15:0
      - ``WC_TIMEOUT``
      - 64
-     - Cycles after which an open write-combining entry is closed, counted from its opening.
+     - Timeout of an open write-combining entry, in cycles.
    * - 31:16
      - ``CMB_TIMEOUT``
      - 64
-     - Cycles after which an open reduction-combining entry is closed, counted from its opening.
+     - Timeout of an open reduction-combining entry, in cycles.
+
+An open entry is closed in the first cycle in which its age (the cycles since its opening) is at or
+above the present value of its timeout field. A lowered value therefore applies at once to entries
+that are already open, and 0 closes an entry in the cycle after it opens.
 
 Error status
 ------------
@@ -245,16 +250,18 @@ codes are listed below. Bit 0 and bits 31:13 are reserved.
      - Reserved. It is never set.
    * - 8
      - ``LINK_DATA``
-     - A data response beat from L2 with the error flag.
+     - A data response beat from L2 with the error flag, including one of a returning atomic.
    * - 9
      - ``LINK_ACK``
-     - A write acknowledgement from L2 with the error flag.
+     - An acknowledgement from L2 with the error flag, for any request kind (including
+       ``LINK_SYS_ACQ`` and ``LINK_SYS_REL``).
    * - 10
      - ``LINK_TAG``
-     - A response beat 0 or acknowledgement whose tag matches no outstanding request.
+     - A response beat 0 or acknowledgement whose tag is not outstanding for its kind.
    * - 11
      - ``LINK_CREDIT``
-     - A response beat that arrived while L2 held no response credit.
+     - A response beat that arrived while L2 held no response credit, whatever its tag or error
+       flag.
    * - 12
      - ``LINK_BEAT``
      - A data response cut off by a beat that does not continue it, or a data beat with a nonzero
@@ -263,6 +270,13 @@ codes are listed below. Bit 0 and bits 31:13 are reserved.
 The front-side causes (bits 1 to 7) are reported only for requests that do not answer on a port of
 their own. An illegal load returns with the error flag, and an illegal acquire or release completes
 on its lane with the error flag, without setting the status.
+
+Each response beat reports at most one cause, the first that applies in this order:
+``LINK_CREDIT``, ``LINK_BEAT`` (a nonzero beat index while nothing is being assembled),
+``LINK_TAG``, and then ``LINK_DATA`` for a data beat or ``LINK_ACK`` for an acknowledgement that
+carries the error flag. A data response with the error flag on several beats reports ``LINK_DATA``
+on each of them. A cut-off response reports ``LINK_BEAT`` alone, although it completes with the
+error flag.
 
 ``ERR_INFO``, ``ERR_LINE_LO`` and ``ERR_LINE_HI`` record the first error after the status was clear.
 They are written when an error is reported while every ``ERR_STATUS`` bit is clear (after this
@@ -324,7 +338,8 @@ changes by at most one per cycle, except ``CNT_LANES``, which adds the lane oper
 an open reduction entry in that cycle, counting a word for a 32-bit and a pair for a 64-bit
 operation. The operation that opens an entry is not counted. An event is added one cycle after the
 cycle that reports it, so a read returns the count of the events reported before the cycle ahead of
-its access phase.
+its access phase. ``CNT_LANES`` and ``CNT_REDUCE`` lag the other counters by one cycle, and a
+reduction message is reported in the cycle after it is on the request channel.
 
 ``CNT_HIT`` and ``CNT_MISS`` count legal loads only, so an illegal load is neither a hit nor a
 miss. ``CNT_MERGE`` counts misses that joined an open MSHR, and every other miss sends a read.
