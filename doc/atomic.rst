@@ -142,7 +142,7 @@ An open entry is closed by:
   reduction with another opcode or width), which also pushes it ahead of its own message,
 - a full buffer: when no free entry is left beyond the reserved ones and no entry is closed or
   pushed, the oldest open entry is closed,
-- its timeout: the age reaches ``CTRL.cmb_timeout`` (reset value 64).
+- its timeout: the age reaches ``TIMEOUT.CMB_TIMEOUT`` (reset value 64).
 
 A closed entry is pushed by the C-stage operation that meets it or by the combining drain, an
 internal operation (``SRC_CMB_DRAIN``) that pushes the oldest closed entry at its C. The drain is
@@ -251,8 +251,8 @@ at a time, in the order in which it receives them. The order between an operatio
 and a message of this block is free. The messages of this block to one line arrive in pipe order,
 which is the order in which the front side accepted their requests.
 
-When a remote write or a remote reduction meets pending reductions and atomics of this block on
-the same word, exactly these outcomes are allowed:
+When a remote write or a remote reduction meets pending reductions and atomics of this block that
+the L2 performs on the same word, exactly these outcomes are allowed:
 
 - The final value of the word is the result of applying every operation once, in some order that
   keeps the order of each source. Each remote unit is one source, and this block is another.
@@ -260,8 +260,9 @@ the same word, exactly these outcomes are allowed:
   in the same order.
 
 Nothing else may be observed. In particular no lane operation is lost or applied twice, and no
-word or 64-bit pair ends with part of one step and part of another. The cases below follow from
-the rule.
+word or 64-bit pair ends with part of one step and part of another. A workgroup atomic performed in
+place is not one of these operations, because the L2 sees only its write-through. The cases below
+give the outcome on each path.
 
 .. list-table::
    :header-rows: 1
@@ -276,9 +277,9 @@ the rule.
      - Its old value includes the remote operation exactly when the L2 applied that operation
        first.
    * - Workgroup atomic performed in place
-     - The result is computed on the copy in the L1 and reaches the L2 as a write, so towards
-       remote units it behaves as a store of that result. A remote operation applied between the
-       fill of the line and the write-through is overwritten on the words of the atomic.
+     - The result is computed on the copy in the L1 and reaches the L2 as a write. The atomic acts
+       toward remote units as a store of its result, so a remote write or reduction applied
+       between the line's fill and that store is overwritten on the atomic's words.
    * - Reduction acknowledged with an error, or returning atomic answered with a data error
      - It was not performed and takes no place in the order.
 
