@@ -140,13 +140,9 @@ The sign-off results (`doc/signoff.rst`) give each run with its parameters and w
   epoch manager. `make gates-reset` cannot check the lane ALU and the combining entry data, which
   have no reset state or control output. `make gates` runs that check first and was not run for
   the lane ALU.
-- The tests accept any outcome that the interface specification and register reference leave open:
-  the record of two front-side causes in one request or of two errors in one cycle, whether each
-  beat of an error data response reports `LINK_DATA` again, whether a cut-off response also sets
-  `LINK_DATA`, a beat beyond the credits `LINK_ACK` or `LINK_TAG`, and an error response to a
-  returning atomic `LINK_ACK`, and whether a returning atomic with an empty mask answered with the
-  error flag owes its wave an error (the reference model assumes so). An atomic performed before
-  its response was cut off stays in the L2's memory.
+- A returning atomic that the L2 performed before its response was cut off stays in the L2's
+  memory, although its wave is told that it was not performed. The block cannot tell whether an L2
+  that broke the link protocol performed it.
 - In-place workgroup atomics accepted before the error acknowledgement of a write to their words
   are applied to the failed bytes, and their results are written through. The interface
   specification (Memory model) says later atomics are applied to the value from before a failed
@@ -166,9 +162,6 @@ The sign-off results (`doc/signoff.rst`) give each run with its parameters and w
 - The reference model lets every byte of a load and every in-place workgroup atomic take its line
   copy on its own, so it accepts more than one copy per fill would give. It fails a test when the
   open workgroup atomics of one line have more than 4,096 combined choices.
-- The specification does not settle whether an in-place workgroup atomic may overwrite a remote
-  reduction's effect on its words, as the atomic unit reference's in-place path says, against the
-  rule that no lane operation is lost. The reference model follows the in-place path.
 - A deferred release also waits for the stores that its wave issues after it and before the
   deferred flip, so its completion is bounded by their acknowledgements, not only by the writes
   issued before it. No figure of the requirements is missed.
@@ -177,8 +170,8 @@ The sign-off results (`doc/signoff.rst`) give each run with its parameters and w
   gives a read that leaves after a later load of its line to that later load, and does not check
   returning atomics.
 - The proof of mutant M017 runs the return path at 4 entries and 4 slots, below the build's sizes.
-- The interface specification sets no minimum reset length. `reset_short` tests resets of one and
-  two clock edges, and a reset asserted and released between two rising edges is not tested.
+- A reset asserted and released between two rising edges is not tested. `reset_short` tests resets
+  of one and two clock edges.
 - `.ci/run` took 2,272 s on a machine that two layout runs shared, over the half hour aimed at.
 - No sweep test wraps a 12-bit or 16-bit epoch counter, because `epoch_wrap_full` takes about 10
   minutes at 12 bits and was left out of the lists. It has run once, on the testbench from before
