@@ -137,7 +137,7 @@ formal:
 model:
 	$(MAKE) -C model BUILD_DIR=$(abspath $(BUILD_DIR)/model)
 
-# Large build through the ORFS synthesis step, then slow-corner timing before placement. Every
+# Large build through the ORFS synthesis step, then setup and hold timing before placement. Every
 # unit of al1_top stays a module of its own, and the report gives its cells, area and paths.
 SYNTH_DIR := $(BUILD_DIR)/synth
 SYNTH_JOBS ?= 2
@@ -155,11 +155,9 @@ synth: check-flow
 # module and PNR_PARAMS overrides its parameters, for example PNR_PARAMS="CmbEntries 4".
 # The run stops after synthesis, with its timing before placement, when the unit is past
 # PNR_MAX_CELLS. PNR_STOP=cts stops after the clock tree, built without timing repair, and
-# prints the clock insertion delay that the SDC needs for the unit. Such a run has a folder of its
-# own, because synthesis writes the port latency into the constraints that later steps read. A
-# unit with no figure in the SDC is sized with PNR_STOP=cts, since a layout run stops without one.
-# PNR_STOP=synth stops after synthesis at any size, in a folder of its own, and fails on negative
-# slack before placement, which holds every output to the port budget of the SDC.
+# prints its insertion delay at both corners, in a folder of its own. PNR_STOP=synth stops after
+# synthesis at any size, in a folder of its own, and fails on negative setup slack before
+# placement, which holds every output to the port budget of the SDC.
 PNR_UNIT ?= al1_epoch_mgr
 PNR_PARAMS ?=
 PNR_JOBS ?= 3
@@ -170,8 +168,7 @@ PNR_NAME = $(subst $(eval) ,_,$(strip $(PNR_UNIT) $(PNR_PARAMS)))
 PNR_DIR = $(BUILD_DIR)/pnr/$(PNR_NAME)$(if $(filter cts,$(PNR_STOP)),_tree)$(if $(filter synth,$(PNR_STOP)),_synth)
 PNR_RESULTS = $(PNR_DIR)/results/asap7/$(PNR_UNIT)/base
 PNR_LOGS = $(PNR_DIR)/logs/asap7/$(PNR_UNIT)/base
-ORFS_PNR = $(if $(filter synth,$(PNR_STOP)),,AL1_LAYOUT=1) $(if $(filter cts,$(PNR_STOP)),AL1_MEASURE_TREE=1) \
-  $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
+ORFS_PNR = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(abspath $(PNR_DIR)) NUM_CORES=$(PNR_JOBS) AL1_UNIT=$(PNR_UNIT) \
   AL1_PARAMS="$(PNR_PARAMS)"
 

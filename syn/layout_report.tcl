@@ -1,7 +1,8 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 set out $::env(AL1_REPORT_DIR)
 
-# clock insertion delay at the register and macro clock pins, and the virtual clock's figure
+# clock insertion delay at the register and macro clock pins, and the arrival at the register
+# clock pin that the ports are timed against
 proc report_tree {out sdc} {
   set clocked [llength [get_clocks -quiet clk_i]]
   foreach corner $::env(CORNERS) {
@@ -17,15 +18,31 @@ proc report_tree {out sdc} {
   set file [open $sdc]
   set text [read $file]
   close $file
-  if {![regexp {set_clock_latency -source\s+(-?[0-9.]+)\s+\[get_clocks \{?clk_io\}?\]} $text -> latency]} {
-    if {$clocked} {
-      error "$sdc sets no source latency of clk_io"
+  set file [open $out/reference.rpt w]
+  if {![regexp {\-reference_pin \[get_pins \{([^\}]+)\}\]} $text -> pin]} {
+    puts $file "no reference pin"
+  } else {
+    # a register name holds brackets, which a pin pattern would take as a character class
+    set reference {}
+    foreach clock_pin [all_registers -clock_pins] {
+      if {[get_full_name $clock_pin] eq $pin} {
+        set reference $clock_pin
+      }
     }
-    # the written SDC may leave out a zero latency
-    set latency 0
+    if {$reference eq {}} {
+      error "reference pin $pin not found"
+    }
+    puts $file "pin $pin"
+    foreach corner $::env(CORNERS) {
+      sta::redirect_string_begin
+      report_arrival -scene $corner -digits 1 $reference
+      set report [sta::redirect_string_end]
+      if {![regexp {\(clk_i \^\) r ([-0-9.]+):([-0-9.]+)} $report -> early late]} {
+        error "no rising clock arrival at $pin"
+      }
+      puts $file "[string tolower $corner] [format %.1f $early]"
+    }
   }
-  set file [open $out/io_latency.rpt w]
-  puts $file "io_latency [format %.1f $latency]"
   close $file
 }
 

@@ -3,8 +3,12 @@ set out $::env(AL1_REPORT_DIR)
 set design $::env(DESIGN_NAME)
 set shown_paths 20
 
-foreach lib $::env(WC_LIB_FILES) {
-  read_liberty $lib
+# both corners, the slow one for setup and the fast one for hold
+define_corners WC BC
+foreach corner {WC BC} {
+  foreach lib $::env(${corner}_LIB_FILES) {
+    read_liberty -corner $corner $lib
+  }
 }
 read_db $results/1_synth.odb
 # The constraints are read from the source, because the copy written at synthesis has its
@@ -82,11 +86,38 @@ if {[dict size $units] > 0} {
 # setup paths
 report_checks -path_delay max -group_path_count $shown_paths -fields {slew cap fanout net} -digits 1 > $out/setup_paths.rpt
 
+# Hold ends at register data pins and macro inputs, which take paths within and between units.
+# The block's outputs are held to their budget by the layout of the unit that drives them.
+set hold_ends [all_registers -data_pins]
+foreach name $domains {
+  foreach macro [dict get $macro_names $name] {
+    foreach pin [get_pins -of_objects [get_cells $macro]] {
+      if {[get_property $pin direction] eq "input"} {
+        lappend hold_ends $pin
+      }
+    }
+  }
+}
+report_checks -path_delay min -to $hold_ends -group_path_count $shown_paths -fields {slew cap fanout net} -digits 1 > $out/hold_paths.rpt
+report_checks -path_delay min -to [all_outputs] -group_path_count 1 -digits 1 > $out/hold_output_paths.rpt
+
 # endpoint summary
+set hold_worst [find_timing_paths -path_delay min -to $hold_ends -group_path_count 1 -sort_by_slack]
+if {[llength $hold_worst] == 0} {
+  error "no hold check at a register or macro"
+}
+set hold_slack [get_property [lindex $hold_worst 0] slack]
+set output_worst [find_timing_paths -path_delay min -to [all_outputs] -group_path_count 1 -sort_by_slack]
+if {[llength $output_worst] == 0} {
+  error "no hold check at an output"
+}
+set output_hold_slack [get_property [lindex $output_worst 0] slack]
 set file [open $out/endpoints.rpt w]
 puts $file "worst_slack [format %.1f [sta::worst_slack -max]]"
 puts $file "tns [format %.1f [sta::total_negative_slack -max]]"
 puts $file "failing_endpoints [sta::endpoint_violation_count max]"
+puts $file "hold_slack [format %.1f $hold_slack]"
+puts $file "output_hold_slack [format %.1f $output_hold_slack]"
 close $file
 
 # One line per path: section, slack, logic depth, start and end points, their units, the units
@@ -146,6 +177,9 @@ proc point_name {pin} {
 set paths [open $out/paths.rpt w]
 foreach path_end [find_timing_paths -path_delay max -group_path_count $shown_paths] {
   puts $paths [path_line worst $path_end]
+}
+foreach path_end [find_timing_paths -path_delay min -to $hold_ends -group_path_count $shown_paths -sort_by_slack] {
+  puts $paths [path_line hold $path_end]
 }
 
 # worst path ending in each unit

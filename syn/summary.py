@@ -30,8 +30,6 @@ REPAIR_STOPS = [
     "Unable to repair all hold violations",
     "Unable to repair all hold checks within margin",
 ]
-# largest difference between the SDC's insertion delay and that of the unit's own tree
-LATENCY_TOLERANCE = 0.10
 # least slack of a path between units before placement, a tenth of the clock period, because
 # no layout run times such a path with its wires
 CROSSING_MARGIN = 222.0
@@ -84,7 +82,7 @@ def row(name, value, digits=1):
 
 
 PATH_LINE = re.compile(
-    r"(worst|unit:\S+|pair|inputs|outputs|combining) (-?\d+\.\d) (\d+) (\S+) (\S+) (\S+) (\S+) (\S+) (\S+)"
+    r"(worst|hold|unit:\S+|pair|inputs|outputs|combining) (-?\d+\.\d) (\d+) (\S+) (\S+) (\S+) (\S+) (\S+) (\S+)"
 )
 UNIT_LINE = re.compile(r"unit (\S+) (\S+) (\d+) (\d+\.\d) (\d+) (\d+)")
 
@@ -190,8 +188,13 @@ def unit_table(folder, counts, lines):
 def synth(args):
     folder = args.folder
     counts = fields(folder / "counts.rpt", ["cells", "area", "macros"])
-    endpoints = fields(folder / "endpoints.rpt", ["worst_slack", "tns", "failing_endpoints"])
+    endpoints = fields(folder / "endpoints.rpt", ["worst_slack", "tns", "failing_endpoints",
+                                                  "hold_slack", "output_hold_slack"])
     worst = paths(folder / "setup_paths.rpt")
+    held = paths(folder / "hold_paths.rpt")
+    if abs(held[0][0] - endpoints["hold_slack"]) > 0.5:
+        fail("worst hold path slack and worst hold endpoint slack disagree")
+    paths(folder / "hold_output_paths.rpt")
     if abs(worst[0][0] - endpoints["worst_slack"]) > 0.5:
         fail("worst path slack and worst endpoint slack disagree")
     lines = path_lines(folder / "paths.rpt")
@@ -212,6 +215,12 @@ def synth(args):
     print(f"{'failing endpoints':<24}{int(endpoints['failing_endpoints']):>10}")
     print()
     show_paths(sorted(overall, key=lambda line: line["slack"])[:SHOWN_PATHS])
+    print()
+    print("fast and slow corner hold before placement, ends at registers and macros")
+    row("worst hold slack", endpoints["hold_slack"])
+    row("worst output hold slack", endpoints["output_hold_slack"])
+    print()
+    show_paths(sorted(section(lines, "hold", folder / "paths.rpt"), key=lambda line: line["slack"])[:SHOWN_PATHS])
     if args.ports:
         paths(folder / "port_paths.rpt")
         for name in ("inputs", "outputs"):
@@ -236,6 +245,11 @@ def synth(args):
     if endpoints["failing_endpoints"] > 0 and not args.before_layout:
         print("error: setup timing fails at the slow corner", file=sys.stderr)
         status = 2
+    # Paths between units are held nowhere else, so the whole build fails on them. The block's
+    # outputs and a unit's own paths are repaired in its layout.
+    if args.units and endpoints["hold_slack"] < 0:
+        print("error: hold timing fails at a register or macro", file=sys.stderr)
+        status = 2
     if short:
         print(f"error: {short} pairs of units have a path under {CROSSING_MARGIN:.0f} ps of slack",
               file=sys.stderr)
@@ -253,17 +267,36 @@ def insertion_delay(path):
     return float(block[2]), float(block[3])
 
 
-def tree(folder):
-    if insertion_delay(folder / "wc_latency.rpt") is None:
-        print("no clock clk_i, so no tree, and the SDC figure is 0 ps")
-        return 0
-    print("clock tree before timing repair, clock clk_i, times in ps")
+def reference(folder):
+    """The port clock's reference pin and its arrival at each corner, or None without a clock."""
+    text = read(folder / "reference.rpt").strip()
+    if text == "no reference pin":
+        return None
+    match = re.fullmatch(r"pin (\S+)\nwc (-?\d+\.\d+)\nbc (-?\d+\.\d+)", text)
+    if not match:
+        fail(f"{folder / 'reference.rpt'}: unexpected contents")
+    return match[1], float(match[2]), float(match[3])
+
+
+def show_tree(folder):
     for corner in ("wc", "bc"):
         low, high = insertion_delay(folder / f"{corner}_latency.rpt")
-        print(f"{corner.upper()} insertion delay       {low:>8.1f} to {high:.1f}")
-    # a routed tree comes out shorter than an unrepaired one, by the tag pipe's ratio
-    low, _ = insertion_delay(folder / "wc_latency.rpt")
-    print(f"{'figure for the SDC':<24}{round(low * 0.79):>10}")
+        print(f"{corner.upper() + ' insertion delay':<24}{low:>10.1f} to {high:.1f}")
+    pin = reference(folder)
+    if pin is None:
+        print(f"{'port clock pin':<24}{'none':>10}")
+        return None
+    print(f"{'port clock pin':<24}{pin[0]}")
+    print(f"{'port clock latency':<24}{pin[1]:>10.1f} (WC), {pin[2]:.1f} (BC)")
+    return pin
+
+
+def tree(folder):
+    if insertion_delay(folder / "wc_latency.rpt") is None:
+        print("no clock clk_i, so no tree")
+        return 0
+    print("clock tree before timing repair, clock clk_i, times in ps")
+    show_tree(folder)
     return 0
 
 
@@ -286,7 +319,6 @@ def layout(args):
     for log in args.repair_logs:
         text = read(log)
         repair_stops += [f"{log.name}: {stop}" for stop in REPAIR_STOPS if stop in text]
-    io_latency = fields(folder / "io_latency.rpt", ["io_latency"])["io_latency"]
     arrival = insertion_delay(folder / "wc_latency.rpt")
 
     print("after detailed routing, clock clk_i, times in ps")
@@ -301,11 +333,11 @@ def layout(args):
         row(label, values[name])
     for name in LAYOUT_FIELDS[13:]:
         print(f"{name.replace('_', ' '):<24}{int(values[name]):>10}")
-    row("port clock latency", io_latency)
+    pin = None
     if arrival is None:
-        print(f"{'WC insertion delay':<24}{'no clock':>10}")
+        print(f"{'insertion delay':<24}{'no clock':>10}")
     else:
-        print(f"{'WC insertion delay':<24}{arrival[0]:>10.1f} to {arrival[1]:.1f}")
+        pin = show_tree(folder)
     for stop in repair_stops:
         print(f"repair stopped          {stop}")
 
@@ -322,16 +354,10 @@ def layout(args):
     if repair_stops:
         errors.append("timing repair stopped at its limit")
     if arrival is None:
-        # port-to-port paths only, so the tree check does not apply
-        if io_latency != 0:
-            errors.append("a unit without a clock timed with a port clock latency")
-    elif io_latency <= 0:
-        errors.append("ports timed without the clock insertion delay")
-    elif abs(arrival[0] - io_latency) > LATENCY_TOLERANCE * io_latency:
-        errors.append(
-            f"shortest WC insertion delay of the tree ({arrival[0]:.1f} ps) is more than "
-            f"{LATENCY_TOLERANCE:.0%} away from the SDC's {io_latency:.1f} ps"
-        )
+        if reference(folder) is not None:
+            errors.append("a unit without a clock timed against a register clock pin")
+    elif pin is None:
+        errors.append("ports not timed against the unit's own clock tree")
     for message in errors:
         print(f"error: {message}", file=sys.stderr)
     return 2 if errors else 0
