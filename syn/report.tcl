@@ -98,6 +98,10 @@ foreach name $domains {
     }
   }
 }
+# a unit without registers, the lane ALU, has only paths from port to port
+if {[llength $hold_ends] == 0} {
+  set hold_ends [all_outputs]
+}
 report_checks -path_delay min -to $hold_ends -group_path_count $shown_paths -fields {slew cap fanout net} -digits 1 > $out/hold_paths.rpt
 report_checks -path_delay min -to [all_outputs] -group_path_count 1 -digits 1 > $out/hold_output_paths.rpt
 
