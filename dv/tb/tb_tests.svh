@@ -131,11 +131,15 @@ task automatic do_reset();
   rst_n = 1'b1;
 endtask
 
-task automatic figure(string name, real value, real target, bit at_most = 0);
+function automatic bit show_figure(string name, real value, real target, bit at_most = 0);
   bit met = at_most ? value <= target : value >= target;
   $display("FIGURE %s = %0.3f (target %s %0.3f) %s", name, value, at_most ? "<=" : ">=", target,
            met ? "met" : "MISSED");
-  if (!met) u_ref.fail($sformatf("%s missed its target", name));
+  return met;
+endfunction
+
+task automatic figure(string name, real value, real target, bit at_most = 0);
+  if (!show_figure(name, value, target, at_most)) u_ref.fail($sformatf("%s missed its target", name));
 endtask
 
 // release every wave, drain, and compare L2 with the model
@@ -657,6 +661,94 @@ task automatic test_hit_stream();
   figure("hit_stream_accesses_per_cycle", rate, HitTarget);
 endtask
 
+// store stream: front-side handshakes per cycle of single-lane stores to a few lines
+localparam int unsigned StoreWarmup = 200;
+localparam int unsigned StoreMeasured = 2400;
+localparam int unsigned StoreShapes = 4;
+localparam int unsigned StoreWcEntries = al1_cfg_pkg::WcEntries;
+
+bit store_window = 1'b0;
+longint store_window_cycles = 0;
+longint store_window_stores = 0;
+longint store_window_gaps = 0;
+line_addr_t store_lines[$];
+
+always @(posedge clk) begin
+  if (store_window) begin
+    store_window_cycles++;
+    if (req_valid && req_ready) store_window_stores++;
+    if (!req_valid) store_window_gaps++;
+  end
+end
+
+task automatic store_stream_shape(int unsigned line_count, output real rate);
+  line_addr_t lines[$];
+  longint unsigned start_id = u_coal.accepted + StoreWarmup;
+  int unsigned n = 0;
+  bit done = 1'b0;
+  for (int unsigned i = 0; i < line_count; i++) lines.push_back(fresh_line());
+  store_window_cycles = 0;
+  store_window_stores = 0;
+  store_window_gaps = 0;
+
+  // The queue is topped up after every edge, so a store is offered in every cycle of the window.
+  do begin
+    while (u_coal.queued() < 12) begin
+      byte_mask_t lane = lane_bytes(lane_mask_t'(1) << ((n / line_count) % LineWords));
+      void'(send_store(n % Waves, lines[n%line_count], lane));
+      n++;
+    end
+    @(posedge clk);
+    if (store_window && store_window_stores >= StoreMeasured) begin
+      store_window = 1'b0;
+      done = 1'b1;
+    end else if (!store_window && u_coal.accepted >= start_id) begin
+      store_window = 1'b1;
+    end
+  end while (!done);
+
+  rate = real'(store_window_stores) / real'(store_window_cycles);
+  if (store_window_gaps != 0) begin
+    u_ref.fail($sformatf("store stream on %0d lines: no store offered in %0d cycles of the window",
+                         line_count, store_window_gaps));
+  end
+
+  // close every entry before the next shape
+  wait_quiet();
+  for (int unsigned w = 0; w < Waves; w++) void'(send_release(w));
+  wait_quiet();
+  foreach (lines[i]) store_lines.push_back(lines[i]);
+endtask
+
+task automatic test_store_stream();
+  int unsigned shapes[StoreShapes] = '{2, StoreWcEntries - 1, StoreWcEntries, 2 * StoreWcEntries};
+  real rates[StoreShapes];
+  int unsigned stores_before = store_count;
+  longint start;
+  bit met = 1'b1;
+  u_l2.set_fixed_latency(4);
+  u_l2.set_credit_delay(0, 0);
+
+  for (int unsigned s = 0; s < StoreShapes; s++) begin
+    store_stream_shape(shapes[s], rates[s]);
+    $display("store stream on %0d lines: %0d stores in %0d cycles", shapes[s], store_window_stores,
+             store_window_cycles);
+    met &= show_figure($sformatf("store_stream_%0d_lines_requests_per_cycle", shapes[s]), rates[s],
+                       HitTarget);
+  end
+
+  // every store at the L2 before the rates are judged
+  start = u_ref.cycle;
+  while (!u_l2.idle() && u_ref.cycle - start < 5000) @(posedge clk);
+  if (u_ref.unperformed_stores() != 0) begin
+    u_ref.fail($sformatf("%0d stores of the stream never reached L2", u_ref.unperformed_stores()));
+  end
+  foreach (store_lines[i]) u_ref.check_final_line(store_lines[i], u_l2.peek(store_lines[i]));
+  $display("store stream: %0d stores on %0d lines checked at the L2", store_count - stores_before,
+           store_lines.size());
+  if (!met) u_ref.fail("a store stream ran below the target rate");
+endtask
+
 // acquire latency among misses, fills and a burst of release completions
 task automatic test_acquire_latency();
   u_l2.set_fixed_latency(20);
@@ -703,6 +795,7 @@ endtask
 `TB_TEST("overcredit", test_overcredit())
 `TB_TEST("stream_miss", test_stream_miss())
 `TB_TEST("hit_stream", test_hit_stream())
+`TB_TEST("store_stream", test_store_stream())
 `TB_TEST("acquire_latency", test_acquire_latency())
 
 `include "tb_tests_epoch.svh"
