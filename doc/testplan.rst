@@ -358,6 +358,67 @@ reaches at the top level.
      - RR-5
      - the urgent sweeper takes the tag slot ahead of a load, store or atomic that could go
 
+Throughput tests
+----------------
+
+These top-level tests measure the rates of the interface specification (Targets) on both builds.
+Each prints its figure on a line that starts with ``FIGURE``, with the target and whether it was
+met, and fails when the target was missed. The L2 model returns every credit at once, and the
+reference model checks every response and final line as in the other tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Traffic and figure
+   * - ``stream_miss``
+     - Loads of new lines from rotating waves, 3,000 on the large build and 1,500 on the small one,
+       with the L2 latency fixed at 120 and 60 cycles. The figure is response data beats per cycle
+       from the first quarter of the loads until the last one is queued, and it must be at least
+       0.80.
+   * - ``hit_stream``
+     - 20,000 loads of rotating waves to half the ways of every set, all loaded beforehand, one in
+       three for the whole line and the others for random lanes. The figure is line accesses per
+       cycle from the first accepted load to the last, and it must be at least 0.95 on the large
+       build and 0.47 on the small one.
+   * - ``store_stream``
+     - Single-lane stores of rotating waves on 2, ``WcEntries - 1``, ``WcEntries`` and
+       ``2 * WcEntries`` lines that are not resident, one shape after the other. The stores go to
+       the lines in turn and move on by one lane at every pass, so each one can merge into an open
+       write-combining entry of its line. A store is offered in every cycle, the timeouts keep their
+       reset values and the L2 acknowledges after 4 cycles. The figure of a shape is front-side
+       handshakes per cycle over 2,400 stores after the first 200, and every wave is released
+       before the next shape. After the last shape the L2 must hold every store, and each shape
+       must then reach the rate of the hitting load stream, because the block takes one request
+       per cycle whatever its operation. The test also fails when the coalescer model left a cycle
+       of a window without a store.
+
+``store_stream`` fails on both builds and is listed in ``dv/known_failing.txt``. It gave the figures
+below at seeds 1 and 2, the same at both seeds, because the L2 latency is fixed and nothing that
+the seed draws changes the timing. In every run the L2 held every store as the reference model
+expected.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Lines
+     - Large, requests per cycle
+     - Small, requests per cycle
+   * - 2
+     - 0.500
+     - 0.250
+   * - ``WcEntries - 1`` (7 large, 3 small)
+     - 0.167
+     - 0.125
+   * - ``WcEntries`` (8 large, 4 small)
+     - 0.125
+     - 0.100
+   * - ``2 * WcEntries`` (16 large, 8 small)
+     - 0.125
+     - 0.100
+
 Coverage tests
 --------------
 
