@@ -103,6 +103,8 @@ module tb_l2_model
   int unsigned                atomic_cut_permille = 0;
   bit                         beyond_armed = 1'b0;
   cycle_t                     beyond_from;
+  int                         lone_beyond_form = -1;
+  bit                         pause_after_error = 1'b0;
   bit                         errors_first = 1'b0;
   bit                         upsets_first = 1'b0;
   bit                         hold_partner = 1'b0;
@@ -315,6 +317,18 @@ module tb_l2_model
     return hold_partner && beyond_armed;
   endfunction
 
+  // One beat beyond the credits with a tag that nobody holds, sent in the next cycle in which the
+  // model holds no credit, also inside a response: data beat 0 (form 0), data beat 0 with the
+  // error flag (1), an acknowledgement (2), an acknowledgement with the error flag (3) or data
+  // beat 1 with the error flag (4). A negative form disarms it.
+  task automatic send_lone_beyond(int form);
+    lone_beyond_form = form;
+  endtask
+
+  function automatic bit lone_beyond_pending();
+    return lone_beyond_form >= 0;
+  endfunction
+
   // One data beat beyond the credits, sent in the first cycle from delay cycles on in which the
   // model holds no credit and has a beat of a data response without error to send. The L1 sees
   // it one cycle later, with beyond_driven set.
@@ -511,6 +525,7 @@ module tb_l2_model
     hold_partner   = 1'b0;
     partner_next   = 1'b0;
     beyond_after   = 0;
+    lone_beyond_form = -1;
   endfunction
 
   // request channel
@@ -944,6 +959,16 @@ module tb_l2_model
     rsp_paused = pause;
   endtask
 
+  // The channel is paused after beat 0 of the next data response with the error flag, until
+  // pause_responses(0).
+  task automatic pause_after_error_beat();
+    pause_after_error = 1'b1;
+  endtask
+
+  function automatic bit responses_paused();
+    return rsp_paused;
+  endfunction
+
   // Each of the next count read responses is cut after its first beat by beat 0 of another
   // ready read response, so the cuts follow each other in consecutive cycles.
   task automatic cut_chain(int unsigned count);
@@ -1104,6 +1129,24 @@ module tb_l2_model
     stage_beyond  = 1'b0;
     if (rsp_paused) return;
     if (current_active && current_hold) return;
+    if (lone_beyond_form >= 0 && rsp_credits == 0 && free_write_tags(first, second)) begin
+      stage_valid   = 1'b1;
+      stage_unknown = 1'b1;
+      stage_beyond  = 1'b1;
+      stage_rsp     = '{
+          tag: first,
+          kind: lone_beyond_form inside {2, 3} ? LINK_RSP_ACK : LINK_RSP_DATA,
+          error: lone_beyond_form != 0 && lone_beyond_form != 2,
+          beat: LinkBeatW'(lone_beyond_form == 4)
+      };
+      stage_data    = '0;
+      stage_alt_tag = second;
+      lone_beyond_form = -1;
+      last_beyond_tag = first;
+      overcredits_injected++;
+      beats_sent++;
+      return;
+    end
     if (beat_fault_step()) return;
 
     if (!current_active) begin
@@ -1188,6 +1231,10 @@ module tb_l2_model
     end
 
     current_beat++;
+    if (pause_after_error && current.is_data && current.error && current_beat == 1) begin
+      pause_after_error = 1'b0;
+      rsp_paused = 1'b1;
+    end
     if (!current.is_data || current_beat == LinkBeats) begin
       current_active = 1'b0;
       if (tag_busy.exists(current.tag)) begin

@@ -2,6 +2,17 @@
 
 localparam logic [ApbDataW-1:0] AmoerrDataBit = 1 << ERR_LINK_DATA;
 
+// data beats with the error flag, and beats 0 of a tag the L2 model holds for nobody
+int unsigned amoerr_error_beats = 0;
+int unsigned amoerr_unknown_zero_beats = 0;
+
+always @(posedge clk) begin
+  if (rst_n && link_rsp_valid && !u_l2.beyond_driven) begin
+    if (link_rsp.kind == LINK_RSP_DATA && link_rsp.error) amoerr_error_beats++;
+    if (u_l2.unknown_driven && link_rsp.beat == 0) amoerr_unknown_zero_beats++;
+  end
+end
+
 // a legal returning atomic; empty masks only at device scope, where the atomic surely goes to L2
 function automatic req_t amoerr_atomic(int unsigned wave, line_addr_t line, int unsigned round,
                                        bit empty, scope_e scope);
@@ -34,6 +45,25 @@ task automatic amoerr_wait_release(int unsigned wave, int unsigned count, string
   end
 endtask
 
+// The L2 model holds the error response after its beat 0. Every data beat with the error flag
+// reports LINK_DATA, so the status is read and cleared there, and only a flag on a later beat sets
+// it again.
+task automatic amoerr_hold_first_beat(int unsigned from, string what, output int unsigned held);
+  longint unsigned start = u_ref.cycle;
+  while (!u_l2.responses_paused() && u_ref.cycle - start < 2000) @(posedge clk);
+  held = 0;
+  if (!u_l2.responses_paused()) begin
+    u_ref.fail($sformatf("%s: the error response was never held after its beat 0", what));
+    return;
+  end
+  wait_cycles(16);
+  held = amoerr_error_beats - from;
+  regs_expect_error(held != 0 ? AmoerrDataBit : '0, held != 0 ? int'(ERR_LINK_DATA) : -1, '0,
+                    {what, ": beat 0 held"});
+  regs_clear_errors();
+  u_l2.pause_responses(1'b0);
+endtask
+
 // Returning atomics of every scope, width and opcode, some with an empty mask, answered with the
 // error flag on every beat, on the first, on the last or on one drawn at random. A load and two
 // releases of the same wave follow each one. The line is then read and updated by another wave.
@@ -49,6 +79,9 @@ task automatic amoerr_test_data();
     int beat;
     int unsigned errors_before = link_error_rsp[w];
     int unsigned injected_before = u_l2.atomic_errors_injected;
+    int unsigned beats_before = amoerr_error_beats;
+    int unsigned held;
+    int unsigned later;
     string what = $sformatf("round %0d", round);
 
     case (round / 3 % 4)
@@ -68,10 +101,12 @@ task automatic amoerr_test_data();
 
     u_l2.set_atomic_error_beat(beat);
     u_l2.set_read_error_rate(1000);
+    u_l2.pause_after_error_beat();
     void'(issue(amoerr_atomic(w, x, round, empty, scope)));
     void'(send_load(w, x, lane_bytes(sparse_lanes())));
     void'(send_release(w));
     void'(send_release(w, round % 5 == 0 ? SCOPE_SYS : SCOPE_DEV));
+    amoerr_hold_first_beat(beats_before, what, held);
     wait_quiet();
     u_l2.set_read_error_rate(0);
 
@@ -84,7 +119,10 @@ task automatic amoerr_test_data();
                            link_error_rsp[w] - errors_before));
     end
     amoerr_check_releases(w, 2, what);
-    regs_expect_error(AmoerrDataBit, 1, '0, what);
+    later = amoerr_error_beats - beats_before - held;
+    if (held + later == 0) u_ref.fail($sformatf("%s: no beat carried the error flag", what));
+    regs_expect_error(later != 0 ? AmoerrDataBit : '0, later != 0 ? int'(ERR_LINK_DATA) : -1, '0,
+                      {what, ": beats after beat 0"});
     regs_clear_errors();
 
     // the failed atomic is in no later value
@@ -120,7 +158,6 @@ task automatic amoerr_test_cut();
     int unsigned other_before = link_error_rsp[other];
     int unsigned cuts_before = u_l2.atomic_cuts_injected;
     longint unsigned start;
-    logic [ApbDataW-1:0] info;
     string what = $sformatf("round %0d mode %0d after %0d", round, mode, after);
 
     apb_write(ApbCtrl, 32'(round % 2));
@@ -155,13 +192,7 @@ task automatic amoerr_test_cut();
 
     // the cut-off response is the one recorded, whatever the cutting beat reports itself
     regs_settle();
-    case (mode)
-      0, 1: link_check_status(LinkBeatBit, LinkBeatBit, x, 1'b0, what);
-      2: link_check_status(LinkBeatBit | LinkTagBit, LinkBeatBit | LinkTagBit, x, 1'b0, what);
-      default: link_check_status(LinkBeatBit, LinkBeatBit | LinkTagBit, x, 1'b0, what);
-    endcase
-    apb_read(ApbErrInfo, info);
-    if (info != ErrLinkBeat) u_ref.fail($sformatf("%s: ERR_INFO %h, expected the cut-off", what, info));
+    link_check_fault(link_fault_e'(mode), x, what);
     regs_clear_errors();
     if (u_l2.rsp_credits_held() != RspCredits) begin
       u_ref.fail($sformatf("%s: the L2 holds %0d response credits, granted %0d", what,
@@ -195,6 +226,9 @@ task automatic amoerr_test_mixed();
   int unsigned owed_before = u_ref.atomic_errors_owed;
   int unsigned random_injected;
   int unsigned random_cuts;
+  int unsigned error_beats_before = amoerr_error_beats;
+  int unsigned unknown_before = amoerr_unknown_zero_beats;
+  logic [ApbDataW-1:0] expected_status;
   logic [ApbDataW-1:0] status;
   for (int unsigned i = 0; i < 6; i++) pool.push_back(line_at(20 + i % 3, 50 + i));
   u_l2.set_random_latency(4, 50);
@@ -301,10 +335,17 @@ task automatic amoerr_test_mixed();
     u_ref.fail($sformatf("the L2 holds %0d response credits, granted %0d",
                          u_l2.rsp_credits_held(), RspCredits));
   end
+
+  // LINK_DATA from the error beats, LINK_BEAT from the cut-offs, LINK_TAG only from a cut by an
+  // unknown tag
+  expected_status = LinkBeatBit | (amoerr_error_beats != error_beats_before ? AmoerrDataBit : '0) |
+      (amoerr_unknown_zero_beats != unknown_before ? LinkTagBit : '0);
   apb_read(ApbErrStatus, status);
-  if ((status & ~(AmoerrDataBit | LinkBeatBit | LinkTagBit)) != 0 ||
-      (status & (AmoerrDataBit | LinkBeatBit)) != (AmoerrDataBit | LinkBeatBit)) begin
-    u_ref.fail($sformatf("ERR_STATUS %h after failed and cut-off atomics", status));
+  $display("%0d data beats with the error flag, %0d beats 0 of unknown tags",
+           amoerr_error_beats - error_beats_before, amoerr_unknown_zero_beats - unknown_before);
+  if (status != expected_status) begin
+    u_ref.fail($sformatf("ERR_STATUS %h after failed and cut-off atomics, expected %h", status,
+                         expected_status));
   end
   regs_clear_errors();
   u_l2.set_error_kinds('1);

@@ -886,7 +886,7 @@ task automatic test_atomic_ack_error();
     u_l2.set_ack_error_rate(0);
     wait_quiet();
     if (round < 2) begin
-      regs_expect_error(1 << ERR_LINK_ACK, 0, '0, "acknowledgement error of an atomic");
+      regs_expect_error(1 << ERR_LINK_ACK, -1, '0, "acknowledgement error of an atomic");
       regs_clear_errors();
     end
 

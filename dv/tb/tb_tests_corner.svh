@@ -599,6 +599,7 @@ bit pair_irq_after_clear = 1'b0;
 bit pair_clear_seen = 1'b0;
 bit pair_tag_armed = 1'b0;
 int unsigned pair_tags_before = 0;
+err_cause_e pair_shared_cause = ERR_NONE;
 
 // edges from launch to report and from port event to report, measured on lone runs
 longint pair_launch_delay[ErrSources];
@@ -753,6 +754,7 @@ task automatic pair_launch(int unsigned slot, bit shared);
       r = make_req(OP_STORE, 2 % Waves, pair_line[slot], '1, SCOPE_DEV);
       r = pair_make_illegal(r, source);
       if (shared) r = pair_make_illegal(r, pair_source[1]);
+      pair_shared_cause = regs_first_cause(r);
       void'(issue(r));
     end
   endcase
@@ -999,13 +1001,11 @@ task automatic pair_check(err_source_e first, err_source_e second, bit shared, i
 
   if (shared) begin
     pair_shared_runs++;
-    if (status == 0 || (status & ~expected_status) != 0 || info[31:4] != 0 ||
-        !status[info[3:0]] || line != pair_line[0]) begin
-      u_ref.fail($sformatf("%s in one request: ERR_STATUS %h ERR_INFO %h line %h, expected bits of %h and line %h",
-                           what, status, info, line, expected_status, pair_line[0]));
+    if (status != ApbDataW'(1) << pair_shared_cause || info != ApbDataW'(pair_shared_cause) ||
+        line != pair_line[0]) begin
+      u_ref.fail($sformatf("%s in one request: ERR_STATUS %h ERR_INFO %h line %h, expected cause %0d alone and line %h",
+                           what, status, info, line, pair_shared_cause, pair_line[0]));
     end
-    $display("%s and %s in one request: ERR_STATUS %h, ERR_INFO %0d", first.name(),
-             second.name(), status, info);
   end else begin
     if (status != expected_status) begin
       u_ref.fail($sformatf("%s: ERR_STATUS %h, expected %h", what, status, expected_status));
@@ -1147,6 +1147,41 @@ task automatic pair_cut_with_tag();
   end
 endtask
 
+// A beat beyond the credits reports LINK_CREDIT alone, whatever its tag, kind, index or error
+// flag. Each form of the L2 model's lone beat beyond the credits is sent once the L2 is starved.
+task automatic pair_beyond_unknown();
+  for (int unsigned form = 0; form < 5; form++) begin
+    int unsigned beyond_before = u_l2.overcredits_injected;
+    longint unsigned start;
+    logic [ApbDataW-1:0] status;
+    logic [ApbDataW-1:0] info;
+    line_addr_t line;
+    string what = $sformatf("lone beat beyond the credits, form %0d", form);
+    regs_clear_errors();
+    pair_starve();
+    u_l2.send_lone_beyond(form);
+    start = u_ref.cycle;
+    while (u_l2.lone_beyond_pending() && u_ref.cycle - start < 400) @(posedge clk);
+    pair_end_starve();
+    if (u_l2.lone_beyond_pending() || u_l2.overcredits_injected != beyond_before + 1) begin
+      u_ref.fail($sformatf("%s: not sent", what));
+      u_l2.send_lone_beyond(-1);
+    end
+    regs_settle();
+    pair_read(status, info, line);
+    if (status != ApbDataW'(1) << ERR_LINK_CREDIT || info != ApbDataW'(ERR_LINK_CREDIT) ||
+        line != '0) begin
+      u_ref.fail($sformatf("%s: ERR_STATUS %h ERR_INFO %h line %h, expected LINK_CREDIT alone and line 0",
+                           what, status, info, line));
+    end
+    regs_clear_errors();
+    if (u_l2.rsp_credits_held() != RspCredits) begin
+      u_ref.fail($sformatf("%s: the L2 holds %0d response credits, granted %0d", what,
+                           u_l2.rsp_credits_held(), RspCredits));
+    end
+  end
+endtask
+
 // Two link beats cannot share a cycle, and no beat of another response comes inside a data
 // response, so some reports of two link sources cannot meet. Two front-side requests cannot
 // be taken in one cycle either.
@@ -1246,6 +1281,7 @@ task automatic corner_test_err_pairs();
   end
 
   pair_cut_with_tag();
+  pair_beyond_unknown();
 
   // every reachable meeting was reached
   for (int first = 0; first < ErrSources; first++) begin
@@ -1653,7 +1689,7 @@ task automatic corner_test_beat_on_request();
       round++;
     end
   end
-  regs_expect_error(0, 0, '0, "answers on a quiet block");
+  regs_expect_error(0, -1, '0, "answers on a quiet block");
 
   // every kind at once, answered whenever the L2 could perform the request at once
   u_l2.set_answer_on_request(8'b0011_1001, 1000);
@@ -1702,7 +1738,7 @@ task automatic corner_test_beat_on_request();
     end
   end
   if (u_l2.strays_sent != 0) u_ref.fail("a stray beat was sent");
-  regs_expect_error(0, 0, '0, "answers in the request cycle");
+  regs_expect_error(0, -1, '0, "answers in the request cycle");
   if (corner_irq_first >= 0) u_ref.fail($sformatf("irq_o rose at edge %0d", corner_irq_first));
   apb_write(ApbCtrl, 0);
 endtask
@@ -1756,7 +1792,7 @@ task automatic corner_early_round(int unsigned busy, int unsigned offset, int un
     u_ref.fail($sformatf("%s: %0d response credits returned for %0d beats", what,
                          u_ref.rsp_credits_returned, u_ref.rsp_beats));
   end
-  link_check_status(status_bit, status_bit, '0, 1'b0, what);
+  link_check_status(status_bit, beat == 0 ? ERR_LINK_TAG : ErrLinkBeat, '0, what);
   regs_clear_errors();
 endtask
 

@@ -167,14 +167,7 @@ task automatic test_cover_link_beat();
     end
 
     wait_cycles(8);
-    case (fault)
-      FAULT_CUT_DATA, FAULT_CUT_ACK: link_check_status(LinkBeatBit, LinkBeatBit, x, 1'b0, what);
-      FAULT_CUT_UNKNOWN:
-      link_check_status(LinkBeatBit | LinkTagBit, LinkBeatBit | LinkTagBit, x, 1'b0, what);
-      FAULT_CUT_SAME: link_check_status(LinkBeatBit, LinkBeatBit | LinkTagBit, x, 1'b1, what);
-      FAULT_LONE_KNOWN: link_check_status(LinkBeatBit, LinkBeatBit, x, 1'b1, what);
-      default: link_check_status(LinkBeatBit, LinkBeatBit | LinkTagBit, '0, 1'b0, what);
-    endcase
+    link_check_fault(fault, x, what);
   end
   regs_clear_errors();
   if (u_l2.rsp_credits_held() != RspCredits) begin
@@ -207,7 +200,7 @@ task automatic test_cover_atomic_errors();
                            round, u_l2.read_errors_injected - injected_before,
                            u_ref.error_responses - errors_before));
     end
-    regs_expect_error(1 << ERR_LINK_DATA, 1, '0, "data error of a returning atomic");
+    regs_expect_error(1 << ERR_LINK_DATA, ERR_LINK_DATA, '0, "data error of a returning atomic");
     regs_clear_errors();
 
     u_l2.set_error_kinds(8'(1 << LINK_REDUCE));
@@ -218,7 +211,7 @@ task automatic test_cover_atomic_errors();
     while (u_ref.rel_done[1] == rel_before && u_ref.cycle - start < 2000) @(posedge clk);
     u_l2.set_ack_error_rate(0);
     wait_quiet();
-    regs_expect_error(1 << ERR_LINK_ACK, 1, '0, "acknowledgement error of a reduction");
+    regs_expect_error(1 << ERR_LINK_ACK, ERR_LINK_ACK, '0, "acknowledgement error of a reduction");
     regs_clear_errors();
   end
   u_l2.set_error_kinds('1);

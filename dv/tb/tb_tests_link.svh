@@ -69,8 +69,8 @@ task automatic link_wait_waves_done(int unsigned waves, string what);
 endtask
 
 // status bits, recorded cause and line, and the interrupt level
-task automatic link_check_status(logic [ApbDataW-1:0] required, logic [ApbDataW-1:0] allowed,
-                                 line_addr_t beat_line, bit zero_ok, string what);
+task automatic link_check_status(logic [ApbDataW-1:0] expected_status, int unsigned cause,
+                                 line_addr_t line, string what);
   logic [ApbDataW-1:0] status;
   logic [ApbDataW-1:0] info;
   logic [ApbDataW-1:0] lo;
@@ -83,20 +83,9 @@ task automatic link_check_status(logic [ApbDataW-1:0] required, logic [ApbDataW-
   apb_read(ApbErrLineHi, hi);
   apb_read(ApbCtrl, ctrl);
   recorded = line_addr_t'({hi[8:0], lo});
-  if ((status & required) != required || (status & ~allowed) != 0) begin
-    u_ref.fail($sformatf("%s: ERR_STATUS %h, expected %h and at most %h", what, status, required,
-                         allowed));
-  end
-  if (info[31:4] != 0 || !allowed[info[3:0]]) begin
-    u_ref.fail($sformatf("%s: ERR_INFO %h, expected a cause of %h", what, info, allowed));
-  end else if (info[3:0] == ErrLinkBeat) begin
-    if (recorded != beat_line && !(zero_ok && recorded == 0)) begin
-      u_ref.fail($sformatf("%s: error line %h, expected %h%s", what, recorded, beat_line,
-                           zero_ok ? " or 0" : ""));
-    end
-  end else if (recorded != 0) begin
-    u_ref.fail($sformatf("%s: error line %h for cause %0d, expected 0", what, recorded, info[3:0]
-               ));
+  if (status != expected_status || info != ApbDataW'(cause) || recorded != line) begin
+    u_ref.fail($sformatf("%s: ERR_STATUS %h ERR_INFO %h line %h, expected %h %0d %h", what, status,
+                         info, recorded, expected_status, cause, line));
   end
   if (hi[31:9] != 0) u_ref.fail($sformatf("%s: ERR_LINE_HI %h has reserved bits set", what, hi));
   @(posedge clk);
@@ -104,6 +93,18 @@ task automatic link_check_status(logic [ApbDataW-1:0] required, logic [ApbDataW-
     u_ref.fail($sformatf("%s: irq %b with IRQ_EN %b and ERR_STATUS %h", what, irq, ctrl[0], status
                ));
   end
+endtask
+
+// Status of one link fault round. Each beat reports one cause, and the cut-off's LINK_BEAT is
+// recorded with its line even when the cutting beat reports a cause of its own. A beat of the
+// cut tag with a nonzero index reports LINK_BEAT again, with line 0, because the tag is no
+// longer outstanding.
+task automatic link_check_fault(link_fault_e fault, line_addr_t x, string what);
+  case (fault)
+    FAULT_CUT_UNKNOWN: link_check_status(LinkBeatBit | LinkTagBit, ErrLinkBeat, x, what);
+    FAULT_LONE_UNKNOWN: link_check_status(LinkBeatBit, ErrLinkBeat, '0, what);
+    default: link_check_status(LinkBeatBit, ErrLinkBeat, x, what);
+  endcase
 endtask
 
 // loads, stores and releases from the waves above the waiters, until told to stop
@@ -176,14 +177,7 @@ task automatic link_beat_round(link_fault_e fault, int unsigned round);
 
   // status, cause and line
   wait_cycles(8);
-  case (fault)
-    FAULT_CUT_DATA, FAULT_CUT_ACK: link_check_status(LinkBeatBit, LinkBeatBit, x, 1'b0, what);
-    FAULT_CUT_UNKNOWN:
-    link_check_status(LinkBeatBit | LinkTagBit, LinkBeatBit | LinkTagBit, x, 1'b0, what);
-    FAULT_CUT_SAME: link_check_status(LinkBeatBit, LinkBeatBit | LinkTagBit, x, 1'b1, what);
-    FAULT_LONE_KNOWN: link_check_status(LinkBeatBit, LinkBeatBit, x, 1'b1, what);
-    default: link_check_status(LinkBeatBit, LinkBeatBit | LinkTagBit, '0, 1'b0, what);
-  endcase
+  link_check_fault(fault, x, what);
   regs_clear_errors();
 
   // A cut line was installed nowhere, so the next load reads L2 again. Each load is waited for
@@ -545,7 +539,7 @@ task automatic link_check_beyond(int unsigned errors_before);
   if (u_ref.error_responses == errors_before) begin
     u_ref.fail("no load completed with error after a beat beyond the credits");
   end
-  link_check_status(LinkCreditBit, LinkCreditBit, '0, 1'b0, "beat beyond the credits");
+  link_check_status(LinkCreditBit, ERR_LINK_CREDIT, '0, "beat beyond the credits");
   regs_clear_errors();
   if (u_l2.rsp_credits_held() > RspCredits) begin
     u_ref.fail($sformatf("the L2 holds %0d response credits, granted %0d", u_l2.rsp_credits_held(),

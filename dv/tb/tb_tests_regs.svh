@@ -73,9 +73,10 @@ task automatic regs_settle();
   wait_cycles(8);
 endtask
 
-// ERR_STATUS, ERR_INFO and the line, with the interrupt level
-task automatic regs_expect_error(logic [ApbDataW-1:0] allowed_bits, bit info_expected,
-                                 line_addr_t line, string what);
+// ERR_STATUS, ERR_INFO and the line, with the interrupt level. A negative cause leaves the record
+// unchecked.
+task automatic regs_expect_error(logic [ApbDataW-1:0] expected_status, int cause, line_addr_t line,
+                                 string what);
   logic [ApbDataW-1:0] status;
   logic [ApbDataW-1:0] info;
   logic [ApbDataW-1:0] lo;
@@ -88,20 +89,14 @@ task automatic regs_expect_error(logic [ApbDataW-1:0] allowed_bits, bit info_exp
   apb_read(ApbErrLineHi, hi);
   apb_read(ApbCtrl, ctrl);
   ctrl_irq = ctrl[0];
-  if (allowed_bits == 0) begin
-    if (status != 0) u_ref.fail($sformatf("%s: ERR_STATUS %h, expected 0", what, status));
-  end else begin
-    if (status == 0 || (status & ~allowed_bits) != 0) begin
-      u_ref.fail($sformatf("%s: ERR_STATUS %h, expected bits of %h", what, status, allowed_bits));
-    end
-    if (info_expected) begin
-      if (info[31:4] != 0 || !allowed_bits[info[3:0]]) begin
-        u_ref.fail($sformatf("%s: ERR_INFO %h, expected a cause of %h", what, info, allowed_bits));
-      end
-      if ({hi[8:0], lo} != line || hi[31:9] != 0) begin
-        u_ref.fail($sformatf("%s: error line %h_%h, expected %h", what, hi, lo, line));
-      end
-    end
+  if (status != expected_status) begin
+    u_ref.fail($sformatf("%s: ERR_STATUS %h, expected %h", what, status, expected_status));
+  end
+  if (cause >= 0 && info != ApbDataW'(cause)) begin
+    u_ref.fail($sformatf("%s: ERR_INFO %h, expected %0d", what, info, cause));
+  end
+  if (cause >= 0 && ({hi[8:0], lo} != line || hi[31:9] != 0)) begin
+    u_ref.fail($sformatf("%s: error line %h_%h, expected %h", what, hi, lo, line));
   end
   @(posedge clk);
   if (irq !== (ctrl_irq && status != 0)) begin
@@ -109,6 +104,24 @@ task automatic regs_expect_error(logic [ApbDataW-1:0] allowed_bits, bit info_exp
                ));
   end
 endtask
+
+// The first cause of a request in the order of the Errors section, ERR_NONE for a legal one.
+function automatic err_cause_e regs_first_cause(req_t r);
+  if (r.op > OP_RELEASE) return ERR_BAD_OP;
+  if (r.scope == 2'd3) return ERR_BAD_SCOPE;
+  if (r.wave >= Waves) return ERR_BAD_WAVE;
+  if (r.op != OP_ATOMIC) return ERR_NONE;
+  if (r.amo > AMO_XOR) return ERR_BAD_AMO;
+  for (int unsigned k = 0; k < LineWords; k++) begin
+    if (r.mask[4*k+:4] != 4'h0 && r.mask[4*k+:4] != 4'hf) return ERR_AMO_MASK;
+  end
+  if (r.amo_wide) begin
+    for (int unsigned e = 0; e < LineBytes / 8; e++) begin
+      if (r.mask[8*e+:8] != 8'h00 && r.mask[8*e+:8] != 8'hff) return ERR_AMO_ALIGN;
+    end
+  end
+  return ERR_NONE;
+endfunction
 
 task automatic regs_clear_errors();
   apb_write(ApbErrStatus, 32'hffff_ffff);
@@ -449,11 +462,16 @@ task automatic regs_test_counters();
 endtask
 
 // illegal requests of every kind: status, cause, line, interrupt, and no memory effect
-task automatic regs_illegal_case(req_t r, logic [ApbDataW-1:0] allowed_bits, string what);
+// The causes that the request carries are listed, and it reports only the first of them.
+task automatic regs_illegal_case(req_t r, logic [ApbDataW-1:0] causes, string what);
   longint reqs_before;
   int unsigned errors_before = u_ref.error_responses;
   bit answers = r.op == OP_LOAD || r.op == OP_ACQUIRE || r.op == OP_RELEASE ||
       (r.op == OP_ATOMIC && r.amo_return);
+  err_cause_e cause = regs_first_cause(r);
+  if (cause == ERR_NONE || !causes[cause]) begin
+    u_ref.fail($sformatf("%s: the request's first cause %0d is not among %h", what, cause, causes));
+  end
   regs_settle();
   reqs_before = regs_link_reqs;
   void'(issue(r));
@@ -466,7 +484,7 @@ task automatic regs_illegal_case(req_t r, logic [ApbDataW-1:0] allowed_bits, str
       u_ref.error_responses != errors_before + 1) begin
     u_ref.fail($sformatf("%s: no error response", what));
   end
-  regs_expect_error(answers ? 0 : allowed_bits, 1, r.line, what);
+  regs_expect_error(answers ? 0 : ApbDataW'(1) << cause, answers ? -1 : int'(cause), r.line, what);
   regs_clear_errors();
   void'(send_load((r.wave + 1) % Waves, r.line));
   wait_quiet();
@@ -502,7 +520,7 @@ task automatic regs_test_illegal();
   // first error recorded, interrupt disabled
   void'(issue(regs_bad(OP_STORE, 1, l, 1)));
   regs_settle();
-  regs_expect_error(BadScope, 1, l, "store with scope 3, interrupt off");
+  regs_expect_error(BadScope, ERR_BAD_SCOPE, l, "store with scope 3, interrupt off");
 
   // enabling the interrupt raises it in the next cycle
   apb_write(ApbCtrl, 32'h1);
@@ -512,7 +530,7 @@ task automatic regs_test_illegal();
   // a second error keeps the first one's record
   void'(issue(regs_bad(op_e'(3'd5), 2, m, 0)));
   regs_settle();
-  regs_expect_error(BadScope | BadOp, 1, l, "second error");
+  regs_expect_error(BadScope | BadOp, ERR_BAD_SCOPE, l, "second error");
   apb_expect(ApbErrStatus, BadScope | BadOp, " after two errors");
   apb_expect(ApbErrInfo, ERR_BAD_SCOPE, " after two errors");
 
@@ -629,7 +647,7 @@ task automatic regs_test_read_error();
                  waiters + 1
                  ));
     end
-    if (round == 0) regs_expect_error(1 << ERR_LINK_DATA, 1, '0, "read data error");
+    if (round == 0) regs_expect_error(1 << ERR_LINK_DATA, ERR_LINK_DATA, '0, "read data error");
     regs_clear_errors();
     u_l2.set_read_error_rate(0);
     reads_before = regs_reads_to(x);
@@ -694,7 +712,7 @@ task automatic regs_test_ack_error();
     while (u_ref.rel_done[writer] == rel_before && u_ref.cycle - start < 2000) @(posedge clk);
     u_l2.set_ack_error_rate(0);
     wait_quiet();
-    if (round == 0) regs_expect_error(1 << ERR_LINK_ACK, 1, '0, "write acknowledgement error");
+    if (round == 0) regs_expect_error(1 << ERR_LINK_ACK, ERR_LINK_ACK, '0, "write acknowledgement error");
     reads_before = regs_reads_to(x);
     void'(send_load(reader, x));
     void'(send_load(writer, x));
@@ -755,7 +773,7 @@ task automatic regs_test_unknown_tag();
       u_l2.set_unknown_tag_rate(0);
       regs_settle();
       if (u_l2.unknown_tags_injected != 0) begin
-        regs_expect_error(1 << ERR_LINK_TAG, 1, '0, "unknown tag");
+        regs_expect_error(1 << ERR_LINK_TAG, ERR_LINK_TAG, '0, "unknown tag");
         regs_clear_errors();
       end
       u_l2.set_unknown_tag_rate(40);
@@ -765,7 +783,7 @@ task automatic regs_test_unknown_tag();
   regs_settle();
   $display("%0d unknown-tag beats injected", u_l2.unknown_tags_injected);
   if (u_l2.unknown_tags_injected == 0) u_ref.fail("no unknown-tag beat was injected");
-  else regs_expect_error(1 << ERR_LINK_TAG, 0, '0, "unknown tags under traffic");
+  else regs_expect_error(1 << ERR_LINK_TAG, ERR_LINK_TAG, '0, "unknown tags under traffic");
   regs_clear_errors();
 endtask
 
@@ -796,7 +814,7 @@ task automatic regs_test_unknown_tag_next();
   $display("%0d unknown-tag beats injected, %0d of them in the cycle before a request with their tag",
            u_l2.unknown_tags_injected, u_l2.unknown_tags_early);
   if (u_l2.unknown_tags_early == 0) u_ref.fail("no unknown-tag beat came just before its request");
-  regs_expect_error(1 << ERR_LINK_TAG, 0, '0, "unknown tags of the next request");
+  regs_expect_error(1 << ERR_LINK_TAG, ERR_LINK_TAG, '0, "unknown tags of the next request");
   regs_clear_errors();
 endtask
 

@@ -67,7 +67,7 @@ task automatic werr_refuse_round(int unsigned round);
   u_l2.set_refuse_on_request('0, 0);
   wait_quiet();
   if (u_l2.refusals_injected == refused_before) u_ref.fail({what, ": nothing was refused"});
-  if (round == 0) regs_expect_error(1 << ERR_LINK_ACK, 1, '0, {what, ": refused write"});
+  if (round == 0) regs_expect_error(1 << ERR_LINK_ACK, ERR_LINK_ACK, '0, {what, ": refused write"});
   regs_clear_errors();
 
   // Past the grace every load reads L2. The load of the round refills a line whose reductions
