@@ -738,9 +738,148 @@ task automatic wc_test_stage_race();
   drain_all();
 endtask
 
+// the watched line's empty store, its writes with their acknowledgements, and release offers
+line_addr_t wc_empty_line = '0;
+longint wc_empty_accept = -1;
+longint wc_empty_writes[$];
+link_tag_t wc_empty_tags[$];
+longint wc_empty_acks[link_tag_t];
+bit wc_empty_ack_errors[link_tag_t];
+longint wc_rel_offers[MaxWaves][$];
+bit wc_rel_errors[MaxWaves][$];
+bit wc_rel_waiting = 1'b0;
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    if (req_valid && req_ready && req.op == OP_STORE && req.mask == '0 &&
+        req.line == wc_empty_line) begin
+      wc_empty_accept = u_ref.cycle;
+    end
+    if (link_req_valid && link_req.kind == LINK_WRITE && link_req.line == wc_empty_line) begin
+      wc_empty_writes.push_back(u_ref.cycle);
+      wc_empty_tags.push_back(link_req.tag);
+    end
+    if (link_rsp_valid && link_rsp.kind == LINK_RSP_ACK) begin
+      foreach (wc_empty_tags[i]) begin
+        if (wc_empty_tags[i] == link_rsp.tag && !wc_empty_acks.exists(link_rsp.tag)) begin
+          wc_empty_acks[link_rsp.tag] = u_ref.cycle;
+          wc_empty_ack_errors[link_rsp.tag] = link_rsp.error;
+        end
+      end
+    end
+    if (rel_cpl_valid && !wc_rel_waiting && rel_cpl.wave < MaxWaves) begin
+      wc_rel_offers[rel_cpl.wave].push_back(u_ref.cycle);
+      wc_rel_errors[rel_cpl.wave].push_back(rel_cpl.error);
+    end
+    wc_rel_waiting = rel_cpl_valid && !rel_cpl_ready;
+  end else begin
+    wc_rel_waiting = 1'b0;
+  end
+end
+
+// A store with an empty mask, alone or joining an entry that another wave's store opened, with
+// the entry written at the release or earlier at its timeout, and the write performed or
+// acknowledged with the error flag. The empty store's release is offered only after that write's
+// acknowledgement, and it reports the failed write, as does the other wave's release.
+task automatic wc_test_empty_mask();
+  u_l2.set_fixed_latency(60);
+  apb_write(ApbCtrl, 32'h1);
+  for (int unsigned round = 0; round < 16; round++) begin
+    int unsigned w = round % Waves;
+    int unsigned v = (round + 1) % Waves;
+    bit joined = round[0];
+    bit fail = round[1];
+    bit early = round[2];
+    line_addr_t x = fresh_line();
+    int first = -1;
+    longint ack = -1;
+    string what = $sformatf("round %0d (%s, %s, %s)", round, joined ? "joined" : "alone",
+                            early ? "written at its timeout" : "written at the release",
+                            fail ? "failed" : "performed");
+
+    if (round[3]) begin
+      void'(send_load(v, x));
+      wait_quiet();
+    end
+    set_timeouts(early ? 12 : WcTimeoutLong, 64);
+    regs_clear_errors();
+    wc_empty_line = x;
+    wc_empty_accept = -1;
+    wc_empty_writes.delete();
+    wc_empty_tags.delete();
+    wc_empty_acks.delete();
+    wc_empty_ack_errors.delete();
+    wc_rel_offers[w].delete();
+    wc_rel_errors[w].delete();
+    wc_rel_offers[v].delete();
+    wc_rel_errors[v].delete();
+    if (fail) begin
+      u_l2.set_error_kinds(8'(1 << LINK_WRITE));
+      u_l2.set_ack_error_rate(1000);
+      u_ref.allow_rel_error = 1'b1;
+    end
+
+    if (joined) void'(send_store(w, x, lane_bytes(32'h0000_0f0f)));
+    void'(send_store(v, x, '0));
+    if (early) wait_cycles(40);
+    void'(send_release(v));
+    if (joined) void'(send_release(w));
+    wait_quiet();
+    u_l2.set_ack_error_rate(0);
+    u_l2.set_error_kinds('1);
+    u_ref.allow_rel_error = 1'b0;
+
+    // the write that carries the empty store, and its acknowledgement
+    foreach (wc_empty_writes[i]) begin
+      if (first < 0 && wc_empty_accept >= 0 && wc_empty_writes[i] > wc_empty_accept) first = i;
+    end
+    if (wc_empty_accept < 0) begin
+      u_ref.fail($sformatf("%s: the empty store was never accepted", what));
+    end else if (first < 0) begin
+      u_ref.fail($sformatf("%s: no write of line %h after the empty store", what, x));
+    end else if (!wc_empty_acks.exists(wc_empty_tags[first])) begin
+      u_ref.fail($sformatf("%s: the write of line %h was never acknowledged", what, x));
+    end else begin
+      ack = wc_empty_acks[wc_empty_tags[first]];
+      if (wc_empty_ack_errors[wc_empty_tags[first]] != fail) begin
+        u_ref.fail($sformatf("%s: the write was acknowledged with error %0d", what,
+                             wc_empty_ack_errors[wc_empty_tags[first]]));
+      end
+    end
+
+    // releases: each waits for the write and reports its failure
+    if (wc_rel_offers[v].size() != 1) begin
+      u_ref.fail($sformatf("%s: %0d release offers of wave %0d, expected 1", what,
+                           wc_rel_offers[v].size(), v));
+    end else begin
+      if (ack >= 0 && wc_rel_offers[v][0] <= ack) begin
+        u_ref.fail($sformatf(
+                   "%s: the release of wave %0d was offered at cycle %0d, not after the acknowledgement of the write at %0d",
+                   what, v, wc_rel_offers[v][0], ack));
+      end
+      if (wc_rel_errors[v][0] != fail) begin
+        u_ref.fail($sformatf("%s: the release of wave %0d completed with error %0d", what, v,
+                             wc_rel_errors[v][0]));
+      end
+    end
+    if (joined && (wc_rel_offers[w].size() != 1 || wc_rel_errors[w][0] != fail)) begin
+      u_ref.fail($sformatf("%s: the release of wave %0d did not complete once with error %0d",
+                           what, w, fail));
+    end
+    regs_settle();
+    regs_expect_error(fail ? ApbDataW'(1) << ERR_LINK_ACK : '0, fail ? int'(ERR_LINK_ACK) : -1,
+                      '0, what);
+    regs_clear_errors();
+  end
+  wc_empty_line = '0;
+  set_timeouts(64, 64);
+  apb_write(ApbCtrl, 0);
+endtask
+
 `TB_TEST("wc_merge", wc_test_merge())
 `TB_TEST("wc_line_byte", wc_test_line_byte())
 `TB_TEST("wc_inplace", wc_test_inplace())
 `TB_TEST("wc_wd_backpressure", wc_test_wd_backpressure())
 `TB_TEST("wc_reset", wc_test_reset())
 `TB_TEST("wc_stage_race", wc_test_stage_race())
+`TB_TEST("wc_empty_mask", wc_test_empty_mask())
