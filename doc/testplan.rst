@@ -385,7 +385,10 @@ run on both builds and check every result against the reference model like any o
      - one fill held back while another wave drives more than the retire threshold of advances
    * - ``cover_link_beat``
      - every kind of cut-off response and lone beat once per round, each on a fresh line that is
-       not read again (the read after a cut-off is checked by ``link_beat_break``)
+       not read again (the read after a cut-off is checked by ``link_beat_break``). After each,
+       ``ERR_STATUS`` must hold ``LINK_BEAT`` alone, with ``LINK_TAG`` besides only for a cut by
+       beat 0 of an unknown tag, and ``LINK_BEAT`` must be recorded with the line of the cut-off
+       or known read, or with line 0 for a lone beat of an unknown tag
    * - ``cover_atomic_errors``
      - a returning atomic answered with a data error and a reduction acknowledged with an error,
        with the error status checked after each
@@ -426,13 +429,20 @@ events met and fails when there were none.
        the recorded cause and line, the interrupt, and that clearing the recorded bit alone keeps
        the other bit, the record and the interrupt. The earlier report is recorded, and in one
        cycle a front-side error is recorded ahead of a link error. Two front-side errors or two
-       link errors reported in one cycle may record either, and the test prints the one it saw.
-       Each front-side source also follows itself in the next cycle, which keeps the first line,
-       and each pair of front-side causes that fits one request is sent as one. Every source is
+       link errors reported in one cycle may record either, because the register reference does
+       not order them, and the test prints the one it saw. Each front-side source also follows
+       itself in the next cycle, which keeps the first line, and each pair of front-side causes
+       that fits one request is sent as one. Such a request must set only the bit of its first
+       cause in the order of the interface specification (Errors) and record that cause with its
+       line. Every source is
        then reported one cycle before, in and after the cycle of a write to ``ERR_STATUS`` that
        clears an earlier error, or that clears the earlier bit and its own. Every beat of a data
        response with the error flag counts as a report of ``LINK_DATA`` there. A read is then cut off
-       by beat 0 of an unknown tag, which must record ``LINK_BEAT`` with the read's line. A run
+       by beat 0 of an unknown tag, which must record ``LINK_BEAT`` with the read's line. Last, the
+       starved L2 model sends one beat beyond the credits with a tag that nobody holds in each of
+       five forms: data beat 0 with and without the error flag, an acknowledgement with and
+       without it, and data beat 1 with it. Each must set ``LINK_CREDIT`` alone and record it with
+       line 0, and the L2 must hold all its credits afterwards. A run
        whose ``irq_o`` does not rise at the cycle the lone runs predict is checked only for its
        status bits and for a record of one of its two errors, and does not count as reaching a
        meeting. The test fails when a meeting that the ports allow was not reached. Two beats
@@ -554,6 +564,12 @@ from 13 to 15 s to 15 to 18 s and from 0.7 to 1.0 s to 2.5 to 2.8 s of run time 
 machine. The three seeds gave the same cycle counts, because the test uses a fixed L2 latency and
 no backpressure.
 
+With the exact error checks, ``corner_err_pairs``, ``corner_beat_before_read``,
+``corner_beat_on_request`` and ``cover_link_beat`` passed at seeds 1 to 3 on both builds. In
+``corner_err_pairs`` every request with two front-side causes reported only the first, every form of
+the unknown-tag beat beyond the credits set ``LINK_CREDIT`` alone, and no run reported two errors of
+one side in one cycle.
+
 Write-combining tests
 ---------------------
 
@@ -619,6 +635,17 @@ The L2 model can return write-data credits on a delay of its own for them.
        drain admitted for the released entry pushes the older entry, so the write-data channel
        asks for its first beat in the cycle in which the result is written. On both builds at
        least one beat must wait for that write.
+   * - ``wc_empty_mask``
+     - 16 stores with an empty mask to fresh lines, half of them resident. Half are alone and
+       half join an entry that a store of another wave opened in the cycle before, half are
+       written at the release and half at a 12-cycle ``WC_TIMEOUT`` before it, and half of the
+       writes are acknowledged with the error flag. A ``LINK_WRITE`` of the line must follow the
+       empty store, the release of the empty store's wave must be offered only after that write's
+       acknowledgement, and it must carry the error flag exactly when the write failed, as must
+       the release of the other wave. ``ERR_STATUS`` must then hold ``LINK_ACK`` alone with line 0
+       for a failed write and nothing otherwise. The reference model does not follow a store
+       without bytes, so its release error check is relaxed in the failing rounds, and the test
+       checks both releases itself.
 
 All five passed at seed 1 on both builds, each in 8 to 17 s on the large build and 5 to 10 s on
 the small one. With the entry data in register-file macros behind the write stage, all six passed
@@ -672,6 +699,8 @@ and ``atomic_random`` on ``ReadOfResultRow`` and ``wc_inplace`` on the wrapper's
 ``random_mix``. Run again with the simulator's error limit raised, so that they continue past
 the assertions, the four failing tests found no wrong data at the link, and in ``wc_stage_race`` no beat waited for the write of its result, which that test now
 requires on both builds.
+
+``wc_empty_mask`` passed at seeds 1 to 3 on both builds.
 
 Reset tests
 -----------
@@ -747,18 +776,23 @@ against the reference model, and the test adds the checks given below.
      - 32 returning atomics of every scope, width and opcode, one in eight with an empty mask, each
        answered with the error flag on every beat, on the first, on the last or on one drawn at
        random. Each is followed by a load and two releases of its wave, and by an atomic and a
-       load of the line from another wave. The wave must get exactly one response with error,
-       its first release must complete with the error flag and the second without it, and
-       ``ERR_STATUS`` must hold ``LINK_DATA`` alone with line 0 in ``ERR_INFO`` and the interrupt
-       level matching ``IRQ_EN``.
+       load of the line from another wave. The wave must get exactly one response with error, and
+       its first release must complete with the error flag and the second without it, also for an
+       empty mask. The L2 model pauses the response channel after beat 0 of the response, where
+       ``ERR_STATUS`` is read and cleared. It must hold ``LINK_DATA`` alone, recorded with line 0,
+       when beat 0 carried the error flag and be clear otherwise. After the response it must hold
+       ``LINK_DATA`` alone exactly when a later beat carried the flag, because every such beat
+       reports it and the completion adds nothing. The interrupt level must match ``IRQ_EN`` at
+       each read.
    * - ``amoerr_cut``
      - 32 returning atomics whose responses are cut off after the L2 performed them, eight times
        by each mode and after every beat that can be cut. For the modes that switch to another
        response, another wave sends a read or a write just after the atomic, and the L2 latency
        is fixed so that its response is ready only after the atomic's response has started. A
-       load and an atomic of another wave then read the line. The checks are those of
-       ``amoerr_data``, except that ``ERR_STATUS`` must hold ``LINK_BEAT`` (with ``LINK_TAG`` for
-       an unknown cutting tag, and allowed for a cut by the same tag), ``ERR_INFO`` must give
+       load and an atomic of another wave then read the line. The checks of the wave's responses
+       and releases are those of ``amoerr_data``. ``ERR_STATUS`` must hold ``LINK_BEAT`` alone,
+       with ``LINK_TAG`` besides only for a cut by beat 0 of an unknown tag. A cut by the same tag
+       has a nonzero beat index and reports ``LINK_BEAT`` again. ``ERR_INFO`` must give
        ``LINK_BEAT`` with the atomic's line, and the L2 must hold all its response credits.
    * - ``amoerr_mixed``
      - 24 bursts of one wave that interleave loads that hit and miss with three returning
@@ -769,9 +803,10 @@ against the reference model, and the test adds the checks given below.
        response with error for each atomic that was failed or cut off and no other, and its
        release must report them. Random traffic of every wave follows, with 15% of the
        returning atomics failed and 12% of their responses cut off. At the end the responses
-       with error must equal the atomics failed or cut off, ``ERR_STATUS`` must hold
-       ``LINK_DATA`` and ``LINK_BEAT`` and at most ``LINK_TAG`` besides, and every credit must
-       be back.
+       with error must equal the atomics failed or cut off, and every credit must be back.
+       ``ERR_STATUS`` must hold ``LINK_BEAT``, ``LINK_DATA`` exactly when a data beat with the
+       error flag arrived, ``LINK_TAG`` exactly when a response was cut off by beat 0 of an
+       unknown tag, and nothing else.
    * - ``amoerr_overcredit``
      - The traffic of ``overcredit`` with three of every four misses replaced by device atomics
        to fresh lines. At least four rounds are run, and more until an atomic response has taken
@@ -840,6 +875,11 @@ returning atomic completing with the error flag before the L2 model had performe
 
 In ``make mutants`` at seed 1, a check of the reference model killed each of the four rows in the
 test that the row names.
+
+With the exact error checks (each response beat reporting one cause, ``LINK_DATA`` checked at the
+held beat 0 and after the response), the four tests above passed at seeds 1 to 3 on both builds. In
+``amoerr_mixed`` at seed 3 the large build saw 233 data beats with the error flag and 34 beats 0 of
+unknown tags, and the small build 225 and 43.
 
 Remote operations on workgroup atomics
 --------------------------------------
