@@ -312,5 +312,16 @@ if {[dict size $units] > 0} {
   }
   puts $pairs "pairs [llength $domains]"
   close $pairs
+
+  # The same groups give the worst hold path of every pair.
+  set pairs [open $out/crossing_hold.rpt w]
+  foreach path_end [find_timing_paths -path_delay min -group_path_count 1 -endpoint_path_count 1] {
+    set line [path_line hold $path_end]
+    if {[llength [split [lindex $line 7] ,]] > 1} {
+      puts $pairs $line
+    }
+  }
+  puts $pairs "pairs [llength $domains]"
+  close $pairs
   report_checks -path_delay max -group_path_count 1 -endpoint_path_count 1 -fields {slew cap fanout net} -digits 1 > $out/crossing_paths.rpt
 }

@@ -153,6 +153,30 @@ def crossing_pairs(folder, units):
     return short
 
 
+def crossing_hold(folder, units, design):
+    path = folder / "crossing_hold.rpt"
+    text = read(path).splitlines()
+    if text[-1:] != [f"pairs {len(units)}"]:
+        fail(f"{path}: no closing line for {len(units)} units")
+    lines = path_lines(path, skip=("pairs",))
+    if not lines:
+        fail(f"{path}: no pair of units")
+
+    # The block's outputs are held to their budget by the layout of the unit that drives them.
+    print("worst hold path of each pair of units, fast and slow corner, at least 0 ps of slack")
+    print(f"{'slack':>10}{'depth':>7}  start unit -> end unit: start point -> end point")
+    failing = 0
+    for line in sorted(lines, key=lambda line: line["slack"]):
+        output = line["end_unit"] == design
+        short = line["slack"] < 0 and not output
+        failing += short
+        mark = "! " if short else "  "
+        note = " (block output)" if output else ""
+        print(f"{line['slack']:>10.1f}{line['depth']:>7}{mark}{line['start_unit']} -> "
+              f"{line['end_unit']}: {line['start']} -> {line['end']}{note}")
+    return failing
+
+
 def unit_table(folder, counts, lines):
     path = folder / "units.rpt"
     units = []
@@ -216,7 +240,8 @@ def synth(args):
     print()
     show_paths(sorted(overall, key=lambda line: line["slack"])[:SHOWN_PATHS])
     print()
-    print("fast and slow corner hold before placement, ends at registers and macros")
+    print("fast and slow corner hold before placement, ends at registers and macros, within units")
+    print("included, which the layout of each unit repairs")
     row("worst hold slack", endpoints["hold_slack"])
     row("worst output hold slack", endpoints["output_hold_slack"])
     print()
@@ -228,9 +253,12 @@ def synth(args):
             print(f"worst path from the {name}" if name == "inputs" else "worst path to the outputs")
             show_paths(section(lines, name, folder / "paths.rpt"))
     short = 0
+    held = 0
     if args.units:
         print()
         short = crossing_pairs(folder, units)
+        print()
+        held = crossing_hold(folder, units, units[-1])
     if args.combining:
         combining = section(lines, "combining", folder / "paths.rpt")
         paths(folder / "combining_path.rpt")
@@ -247,8 +275,8 @@ def synth(args):
         status = 2
     # Paths between units are held nowhere else, so the whole build fails on them. The block's
     # outputs and a unit's own paths are repaired in its layout.
-    if args.units and endpoints["hold_slack"] < 0:
-        print("error: hold timing fails at a register or macro", file=sys.stderr)
+    if args.units and held:
+        print(f"error: {held} pairs of units have a path with negative hold slack", file=sys.stderr)
         status = 2
     if short:
         print(f"error: {short} pairs of units have a path under {CROSSING_MARGIN:.0f} ps of slack",
