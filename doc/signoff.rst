@@ -64,12 +64,15 @@ Synthesis
 ---------
 
 ``make synth`` synthesizes the large build with each of the nine units of ``al1_top`` kept as a
-module of its own, and times the whole netlist at the slow corner before placement, on data pins, at
-2,222 ps. Paths between units are therefore timed as well. The target fails on negative slack, and
-on any pair of units (``al1_top``'s own logic and the block's ports counting as one) whose worst
-path has less than 222 ps, a tenth of the period, because no layout run of a single unit sees the
-wires between units. The small build is not synthesized. Area is that of the cells and macros, and
-flops count every sequential cell.
+module of its own, and times the whole netlist before placement with ideal clocks, setup at the slow
+corner and hold at both corners, at 2,222 ps with the constraints of the layout runs (see Layout).
+Paths between units are therefore timed as well. The target fails on negative setup slack, on any
+pair of units (``al1_top``'s own logic and the block's ports counting as one) whose worst path has
+less than 222 ps, a tenth of the period, because no layout run of a single unit sees the wires
+between units, and on any pair of units whose worst hold path has negative slack. Hold paths within
+a unit and paths to the block's outputs are reported but do not fail the target, because the
+unit's own layout repairs them. The small build is not synthesized. Area is that of the cells and
+macros, and flops count every sequential cell.
 
 .. list-table::
    :header-rows: 1
@@ -84,129 +87,106 @@ flops count every sequential cell.
      - Worst slack of paths ending in it
    * - ``u_tag_pipe``
      - ``al1_tag_pipe``
-     - 16,654
-     - 4,103
-     - 4,582.9 um2
+     - 20,167
+     - 4,631
+     - 5,046.3 um2
      - 8
-     - +310.3 ps
+     - +362.4 ps
    * - ``u_epoch_mgr``
      - ``al1_epoch_mgr``
      - 4,349
      - 473
      - 567.4 um2
      - 0
-     - +636.4 ps
+     - +617.6 ps
    * - ``u_mshr``
      - ``al1_mshr``
-     - 32,208
+     - 32,769
      - 4,034
-     - 4,249.5 um2
+     - 4,404.9 um2
      - 0
-     - +491.1 ps
+     - +497.1 ps
    * - ``u_data_banks``
      - ``al1_data_banks``
-     - 48,072
+     - 47,713
      - 4,555
-     - 28,153.0 um2
+     - 28,131.7 um2
      - 8
-     - +701.7 ps
+     - +687.9 ps
    * - ``u_ret_path``
      - ``al1_ret_path``
-     - 32,228
+     - 32,256
      - 5,621
-     - 9,342.4 um2
+     - 9,355.0 um2
      - 17
-     - +268.3 ps
+     - +475.9 ps
    * - ``u_store_path``
      - ``al1_store_path``
-     - 46,292
+     - 46,178
      - 6,221
-     - 10,177.4 um2
+     - 10,176.1 um2
      - 18
-     - +242.2 ps
+     - +316.6 ps
    * - ``u_link``
      - ``al1_link``
-     - 40,904
+     - 45,866
      - 9,092
-     - 6,381.9 um2
+     - 6,611.7 um2
      - 0
-     - +305.1 ps
+     - +354.9 ps
    * - ``u_atomic``
      - ``al1_atomic``
-     - 220,866
+     - 220,521
      - 29,869
-     - 28,074.9 um2
+     - 28,022.3 um2
      - 0
-     - +323.5 ps
+     - +311.7 ps
    * - ``u_regs``
      - ``al1_regs``
      - 2,151
      - 404
      - 335.5 um2
      - 0
-     - +814.9 ps
+     - +774.4 ps
    * - top level
      - ``al1_top``
      - 881
      - 0
      - 77.6 um2
      - 0
-     - +347.1 ps (outputs)
+     - +366.7 ps (outputs)
    * - whole design
      -
-     - 444,605
-     - 64,372
-     - 91,942.6 um2
+     - 452,851
+     - 64,900
+     - 92,728.4 um2
      - 51
-     - +242.2 ps
+     - +311.7 ps
 
-No endpoint fails. Of the 83 pairs of units that have a path, the worst are the following. Every
-other pair has more than 420 ps.
+No endpoint fails setup. The worst setup paths run from the epoch manager's current epoch through
+the in-place decision at C into the combining entries' phases (+311.7 ps), from the write tracking's
+release queue back into itself (+316.6 ps) and from the current epoch to the write counters
+(+320.1 ps). Every pair of units has at least 311.7 ps.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 58 20
-
-   * - Pair
-     - Worst path
-     - Slack
-   * - epoch manager to store path
-     - the current epoch, through the in-place decision at C and the atomic unit's join of the
-       write tracking, to the per-wave write counters
-     - +242.2 ps
-   * - epoch manager to return path
-     - the current epoch, through the line age and hit at C and the MSHR file's merge decision, to
-       the slot references of the return path
-     - +268.3 ps
-   * - epoch manager to L2 link
-     - the current epoch, through the in-place decision at C and the atomic unit's push, to the
-       outbound queue
-     - +305.1 ps
-   * - store path to tag pipe
-     - a release queue entry of the write tracking, through the store path's urgent internal
-       request (``wc_int_urgent``) and the arbiter of stage A, to the tag arrays' read enable
-     - +310.3 ps
-   * - epoch manager to atomic unit
-     - the current epoch, through the in-place decision at C, to the combining entries' phases
-     - +323.5 ps
-   * - store path to store path
-     - the same entry, through the arbiter of stage A and back into the release queues
-     - +325.4 ps
-   * - store path to ``al1_top``
-     - the same entry to ``req_ready_o``
-     - +347.1 ps
+The worst hold path between two units has +4.9 ps, from the L2 link's sent strobe into a
+register-file macro of the write tracking. The next are +17.7 ps (data banks into a register file of
+the return path) and +28.7 ps. The block's outputs have down to -6.8 ps (``rsp_o``,
+``link_wd_last_o`` and ``rel_cpl_o`` straight from registers), which is held to the output budget
+by the layout of the driving unit, and a path within the return path from a register into a
+register-file macro has -11.9 ps, which its layout repairs.
 
 The combining accumulate path of design review DR-13, from the bypass register of the accumulate
-stage through the lane ALU into the entry data, has +728.4 ps.
+stage through the lane ALU into the entry data, has +563.2 ps.
 
-The run took 37 minutes. A run of the design before the fix of design review RR-15, which changes
-only the L2 link, gave +265.9 ps, with +309.7 ps between the epoch manager and the store path.
+The run took about 25 minutes, and its timing step was run again after the hold check was changed
+to pairs of units.
 
 Each unit's own synthesis gives its ports 444 ps of the cycle on the far side, so a unit output
 must be ready 444 ps before the edge and an input may arrive 444 ps after it. The table gives the
 worst path that ends at an output of each unit (a path from an input straight to an output has
 444 ps at each end), measured by ``make pnr PNR_UNIT=<unit> PNR_STOP=synth`` unless marked
-otherwise. No unit has a failing endpoint.
+otherwise, with the earlier constraints, which had no clock uncertainty, port load or input
+transition (see Layout). No unit had a failing endpoint.
 
 .. list-table::
    :header-rows: 1
@@ -279,29 +259,31 @@ A unit over 40,000 cells at the large build's sizes is laid out at the small bui
 parameter that scales it, given in ``PNR_PARAMS``.
 
 The registers on the far side of a unit's ports hang on the same clock tree as its own, so the ports
-are timed against a virtual clock ``clk_io`` of the same period, with 444 ps maximum and 44 ps
-minimum external delay on every port. The source latency of ``clk_io`` is the unit's port clock
-latency, the shortest clock arrival at its register and macro clock pins at the slow corner. One
-figure serves both corners, and the fast corner's tree is about a third shorter, so the shortest
-arrival is used rather than the mean. The first figure of a unit is read from a tree built without
-timing repair (``make pnr PNR_STOP=cts``) and scaled by 0.79, and a routed unit takes the figure of
-its routed tree. The factor is the ratio by which the tag pipe's routed tree came out shorter than
-its unrepaired one. Before placement the virtual clock is ideal, like the core clock. Hold repair
-before routing aims at 20 ps of slack.
+are timed against ``clk_i`` at a reference pin, the clock pin of the unit's first register by name
+(``-reference_pin``). Its arrival is propagated at each corner, so the port clock latency follows
+the unit's own tree at the slow and the fast corner alike, and before placement it is zero. Every
+port has 444 ps maximum external delay. An input may change 44 ps after the edge at the earliest,
+and an output must not change earlier than 44 ps after it (minimum output delay -44 ps), so the
+hold budgets of two neighbouring units add up. The constraints add 30 ps of setup uncertainty for
+the jitter of the clock source and 10 ps of hold uncertainty for the skew between neighbouring
+units' trees, a 4 fF load on every output and a BUFx2 driving every input. The reset gets a 40 ps
+transition instead of a driver, because before placement it is one unbuffered net. Before placement
+the recovery and removal checks of the asynchronous clears are left out, and the reset's paths into
+logic keep the input budget of every other port. Hold repair before routing aims at 20 ps of slack.
+
+The lane ALU has no register and no clock port, so its ports are timed against a virtual clock of
+the same period, every path runs from port to port, and the latency cancels.
 
 Units place with a 2 um macro halo at 40% utilization and 0.60 placement density. The return path
 and the store path, which read a line across sixteen or more register files whose signal pins sit
 on one edge, take a 10 um horizontal and 4 um vertical halo at 30% utilization and 0.50 density.
 The accumulate stage and the lane ALU, which carry whole lines in and out, have more ports than
 the edge of a die at 40% utilization takes at the default pin spacing of two tracks, so they are
-placed at 30% utilization with their pins one track apart. The lane ALU has no register and no
-clock port, so every one of its paths runs from port to port between edges of ``clk_io``, where the
-source latency cancels. Its port clock latency is 0 ps, and the tree check does not apply to it.
+placed at 30% utilization with their pins one track apart.
 
 A layout run fails when
 
-* the unit has no figure in the SDC,
-* the shortest slow-corner arrival of its routed tree is more than 10% away from the figure,
+* a clocked unit's ports are not timed against a register of its own tree,
 * the CTS or global route log shows that timing repair stopped at its buffer limit or left hold
   checks unrepaired,
 * a net is left unrouted, the router reports a DRC violation, or a slack is negative at either
@@ -310,105 +292,142 @@ A layout run fails when
 Units
 ~~~~~
 
-Cells are those of the unit's own synthesis in ``make pnr PNR_STOP=cts``, or of the target
-marked. Trees are unrepaired, from ``make pnr PNR_STOP=cts``. The atomic unit has no parameter
-that brings it under 40,000 cells (88,188 at its smallest sizes), so it is laid out in four parts,
-one level down: the entry control with the returning-atomic tag table, the accumulate stage, the
-lane ALU and the entry data. A part over 40,000 cells at the large build's sizes takes the
-smallest swept sizes that bring it under.
+Cells are those of the unit's own synthesis. The atomic unit has no parameter that brings it under
+40,000 cells (88,188 at its smallest sizes), so it is laid out in four parts, one level down: the
+entry control with the returning-atomic tag table, the accumulate stage, the lane ALU and the entry
+data. A part over 40,000 cells at the large build's sizes takes the smallest swept sizes that bring
+it under.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 12 16 18 10 30
+   :widths: 18 26 22 34
 
    * - Unit
      - Parameters
      - Cells
-     - Tree, slow and fast corner
-     - Port clock latency
-     - State
+     - State with the present constraints
    * - ``al1_regs``
      - large build
      - 2,161 (``make synth``)
-     -
-     - 123 ps, routed tree
-     - signed off (see Routed runs)
-   * - ``al1_tag_pipe``
-     - large build
-     - 16,795 (``make synth``)
-     -
-     - 245 ps
-     - meets sign-off (see Routed runs)
+     - meets sign-off
    * - ``al1_epoch_mgr``
      - large build
-     - 3,915 (``make pnr PNR_STOP=synth``)
-     -
-     - 140 ps, routed tree
-     - meets sign-off (see Routed runs)
-   * - ``al1_mshr``
-     - large build
-     - 31,860 (``make synth``)
-     - 244.0 to 296.1 ps, 165.6 to 209.9 ps
-     - 193 ps
-     - not laid out with the present SDC
-   * - ``al1_ret_path``
-     - large build
-     - 32,418, 17 macros
-     - 379.2 to 469.3 ps, 264.9 to 360.4 ps
-     - 264 ps, routed tree
-     - routed on the wider floorplan at 300 ps and failed fast-corner output hold (see Routed
-       runs), not laid out at 264 ps
-   * - ``al1_data_banks``
-     - ``Banks 2``
-     - 34,182, 8 macros (48,072 at the large build in ``make synth``)
-     - 410.2 to 614.7 ps, 301.0 to 457.5 ps (before the in-place result left from registers)
-     - 324 ps
-     - stopped after the clock tree before the in-place result left from registers (see Stopped
-       runs), not laid out since
-   * - ``al1_link``
-     - ``RspLines 4``
-     - 35,283 (41,925 at the large build, over 40,000 with ``Mshrs 16``, ``WriteTags 32`` or
-       ``LinkBytes 32``)
-     - 292.7 to 342.1 ps, 196.9 to 235.5 ps
-     - 231 ps
-     - met sign-off before its fill offer and write-data head were registered and before the fix
-       of design review RR-15 (see Routed runs), not laid out since
-   * - ``al1_store_path``
-     - ``Waves 8``
-     - 30,792, 18 macros (46,120 at the large build)
-     - 380.3 to 507.8 ps, 267.4 to 360.5 ps, on the wider floorplan
-     - 300 ps
-     - not laid out
-   * - ``al1_cmb_ctrl`` (atomic unit)
-     - ``Waves 2 CmbEntries 4 WriteTags 32 LinkBytes 32``
-     - 18,479 (57,009 at the large build)
-     - 190.4 to 224.5 ps, 118.5 to 146.8 ps
-     - 150 ps
-     - meets sign-off (see Routed runs)
-   * - ``al1_cmb_accum`` (atomic unit)
-     - large build
-     - 17,287
-     - 249.6 to 294.3 ps, 165.3 to 203.5 ps, with pins one track apart at 30% utilization
-     - 197 ps
-     - not laid out. A run at 197 ps was stopped in floorplanning to leave the machine to the
-       return path's router. At two-track pin spacing and 40% utilization ``make pnr
-       PNR_STOP=cts`` had stopped at pin placement, because its 5,674 ports need more positions
-       than the 3,604 on the edge of that die
+     - 3,915
+     - meets sign-off
    * - ``al1_amo_alu`` (atomic unit)
      - large build (``Bytes 128``)
      - 24,300
-     - no clock
-     - 0 ps, no clock
-     - meets sign-off (see Routed runs)
+     - meets sign-off
+   * - ``al1_cmb_ctrl`` (atomic unit)
+     - ``Waves 2 CmbEntries 4 WriteTags 32 LinkBytes 32``
+     - 18,479 (57,009 at the large build)
+     - meets sign-off
+   * - ``al1_tag_pipe``
+     - large build
+     - 16,795 (``make synth``)
+     - first run failed in global routing (see below), second run not made
+   * - ``al1_mshr``
+     - large build
+     - 31,860 (``make synth``)
+     - not laid out
+   * - ``al1_ret_path``
+     - large build
+     - 32,418, 17 macros
+     - not laid out
+   * - ``al1_data_banks``
+     - ``Banks 2``
+     - 34,182, 8 macros (48,072 at the large build in ``make synth``)
+     - not laid out
+   * - ``al1_link``
+     - ``RspLines 4``
+     - 35,283 (41,925 at the large build)
+     - not laid out
+   * - ``al1_store_path``
+     - ``Waves 8``
+     - 30,792, 18 macros (46,120 at the large build)
+     - not laid out
+   * - ``al1_cmb_accum`` (atomic unit)
+     - large build
+     - 17,287
+     - not laid out
    * - ``al1_cmb_data`` (atomic unit)
      - ``CmbEntries 4``
      - 31,361 (121,807 at the large build)
-     - 273.0 to 312.8 ps, 182.2 to 215.2 ps
-     - 216 ps
      - not laid out
 
 Routed runs
 ~~~~~~~~~~~
+
+Each row is one run of ``make pnr PNR_UNIT=<unit>`` with the parameters given and the present
+constraints. Cells and area leave out fill and tap cells. Every run routed every net with no router
+DRC violation. The port clock latency is the arrival at the reference pin at the slow and the fast
+corner, and the tree is the range of arrivals at the register and macro clock pins.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 11 12 9 9 13 13 16 17
+
+   * - Unit
+     - Parameters
+     - Cells
+     - Cell area
+     - WC setup / hold
+     - BC setup / hold
+     - Routed tree, WC and BC
+     - Port clock latency, WC and BC
+   * - ``al1_regs``
+     - large build
+     - 2,766
+     - 376.6 um2
+     - +490.1 / +21.0 ps
+     - +941.5 / +18.4 ps
+     - 123.8 to 144.4 ps, 62.2 to 74.8 ps
+     - 124.5 ps, 62.9 ps
+   * - ``al1_epoch_mgr``
+     - large build
+     - 4,259
+     - 553.6 um2
+     - +611.5 / +40.5 ps
+     - +1,095.4 / +18.1 ps
+     - 141.9 to 162.5 ps, 70.9 to 83.1 ps
+     - 143.7 ps, 73.0 ps
+   * - ``al1_amo_alu``
+     - large build
+     - 25,075
+     - 2,579.7 um2
+     - +252.4 / +104.6 ps
+     - +740.8 / +43.6 ps
+     - no clock
+     - no clock
+   * - ``al1_cmb_ctrl``
+     - ``Waves 2 CmbEntries 4 WriteTags 32 LinkBytes 32``
+     - 18,451
+     - 2,431.3 um2
+     - +24.4 / +32.5 ps
+     - +823.1 / +18.3 ps
+     - 153.5 to 182.0 ps, 87.8 to 106.2 ps
+     - 162.3 ps, 93.0 ps
+
+The tag pipe's first run with the present constraints and the written bit of design review RR-16
+stopped in global routing with 33 overflows left on M3, M5 and M7 (GRT-0116), after hold repair
+at the clock tree had inserted 389 buffers. Its earlier runs routed with the same floorplan. No
+second run was made.
+
+The fast corner's tree is about half the slow corner's, not two thirds, so a single latency figure
+taken from the slow corner would have held the fast corner's inputs to an edge about 60 to 70 ps
+later than their registers see.
+
+Runs with the earlier constraints
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The runs below used the earlier constraints and do not speak for the present ones. The ports were
+timed against a virtual clock whose source latency was one hand-set figure per unit (the shortest
+slow-corner arrival of its tree, first from a tree built without repair and scaled by 0.79, then
+from its routed tree), used at both corners. Inputs and outputs both had 44 ps of minimum external
+delay, so an output could change 44 ps before the edge while an input was assumed to change no
+earlier than 44 ps after it. There was no clock uncertainty, port load or input transition, and
+before placement every path from ``rst_ni`` was left out. A run failed when its routed tree's
+shortest slow-corner arrival was more than 10% away from the figure.
 
 Each row is one run of ``make pnr PNR_UNIT=<unit>`` with the parameters given. Cells and area
 leave out fill and tap cells. Every run routed every net with no router DRC violation.
@@ -517,8 +536,7 @@ dummy loads, the clock tree placed one in a pocket closed by three register-file
 halos, more than 100 rows from a free site, and detailed placement after the clock tree failed.
 Its routed tree starts 8.4% after the figure.
 
-Stopped runs
-~~~~~~~~~~~~
+Two runs with the earlier constraints were stopped.
 
 .. list-table::
    :header-rows: 1
@@ -567,17 +585,17 @@ build's sizes.
      - ``make gates-reset``, outputs checked
      - ``make gates`` (``smoke``)
    * - ``al1_regs``
-     - 123 ps run
+     - run with the present constraints
      - all known (5)
-     - passed
+     - not run on this netlist (passed on the earlier run's)
    * - ``al1_tag_pipe``
-     - 245 ps run with the hold margin
+     - 245 ps run with the earlier constraints
      - all known (21)
      - passed
    * - ``al1_epoch_mgr``
-     - 140 ps run
+     - run with the present constraints
      - all known (8)
-     - passed
+     - not run on this netlist (passed on the earlier run's)
    * - ``al1_mshr``
      - an earlier run
      - all known (7)
@@ -596,7 +614,7 @@ build's sizes.
      - all known (14)
      - not possible at reduced sizes
    * - ``al1_cmb_ctrl``
-     - ``Waves 2 CmbEntries 4 WriteTags 32 LinkBytes 32``, 150 ps run
+     - ``Waves 2 CmbEntries 4 WriteTags 32 LinkBytes 32``, run with the present constraints
      - all known (12)
      - not possible at reduced sizes
    * - ``al1_cmb_accum``
@@ -614,9 +632,10 @@ build's sizes.
      - not run
 
 The data banks and the L2 link have changed since the runs whose netlists are checked above, so
-their rows do not speak for the present RTL. The
-RTL of the register block, the epoch manager, the tag pipe, the MSHR file and the return path has
-not changed since. The epoch manager's carried acquire epoch is a payload output, because it is
+their rows do not speak for the present RTL. The tag pipe has changed since its checked run (the
+written bit of design review RR-16). The RTL of the register block, the epoch manager, the MSHR
+file and the return path has not changed since. ``make gates`` was started on the register block's
+new netlist and stopped during its testbench build to free memory for the test runs. The epoch manager's carried acquire epoch is a payload output, because it is
 read from the wave table at the T stage's wave, which the check leaves unknown. The testbench's
 reads of signals inside the units are left out of a gate-level build, which keeps none of them.
 
