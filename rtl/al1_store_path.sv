@@ -630,6 +630,9 @@ module al1_store_path
   `AL1_ASSERT_NEVER(TakeWithoutAvail, a_take_i && !avail_o)
   `AL1_ASSERT_NEVER(StoreWithoutReserve, (c_store || c_local) && reserved_q == '0)
   `AL1_ASSERT_NEVER(ThroughOverflow, c_through && through_full)
+  // An atomic runs in place only on a line not written since its fill, and the miss of that fill
+  // pushed every entry of the line, so its result always opens a new entry.
+  `AL1_ASSERT_NEVER(ThroughOnUnpushedEntry, c_through && hit_any)
   `AL1_ASSERT_NEVER(ThroughUnderflow, w_amo_valid_i && through_empty)
   `AL1_ASSERT_NEVER(
       ThroughPendingTwice,

@@ -360,6 +360,7 @@ module al1_tag_pipe
   logic       [    Ways-1:0][TagW-1:0] t_tag;
   age_t       [    Ways-1:0]           t_epoch;
   logic       [    Ways-1:0]           t_valid;
+  logic       [    Ways-1:0]           t_written;
   logic       [TreeBits-1:0]           t_tree;
   logic       [    Ways-1:0]           t_match;
   logic                                t_same_set;
@@ -368,6 +369,7 @@ module al1_tag_pipe
   // commit record of the op at C, kept for the op one behind it
   logic                                rec_valid_write_q;
   logic       [    Ways-1:0]           rec_valid_q;
+  logic       [    Ways-1:0]           rec_written_q;
   logic                                rec_install_q;
   logic       [ WayBits-1:0]           rec_way_q;
   age_t                                rec_epoch_q;
@@ -382,6 +384,7 @@ module al1_tag_pipe
   logic       [    Ways-1:0]           c_match_q;
   age_t       [    Ways-1:0]           c_epoch_q;
   logic       [    Ways-1:0]           c_tvalid_q;
+  logic       [    Ways-1:0]           c_twritten_q;
   logic       [TreeBits-1:0]           c_tree_q;
   logic                                c_same_set_q;
   logic                                c_same_line_q;
@@ -390,6 +393,7 @@ module al1_tag_pipe
   logic                                c_install;
   logic       [ WayBits-1:0]           c_install_way;
   logic       [    Ways-1:0]           c_valid_next;
+  logic       [    Ways-1:0]           c_written_next;
   logic                                c_lookup;
   logic                                c_touch;
   logic       [ WayBits-1:0]           c_touch_way;
@@ -426,13 +430,15 @@ module al1_tag_pipe
       .t_epoch_o      (t_epoch),
       .t_set_i        (set_of(t_op_q.line)),
       .t_valid_o      (t_valid),
+      .t_written_o    (t_written),
       .c_install_i    (c_install),
       .c_set_i        (c_set),
       .c_way_i        (c_install_way),
       .c_tag_i        (tag_of(c_op_q.line)),
       .c_epoch_i      (c_fill_epoch_i[EpochW-1:0]),
       .c_valid_write_i(c_lookup),
-      .c_valid_i      (c_valid_next)
+      .c_valid_i      (c_valid_next),
+      .c_written_i    (c_written_next)
   );
 
   al1_plru #(
@@ -480,6 +486,7 @@ module al1_tag_pipe
     c_match_q     <= t_match;
     c_epoch_q     <= t_epoch;
     c_tvalid_q    <= t_valid;
+    c_twritten_q  <= t_written;
     c_tree_q      <= t_tree;
     c_same_set_q  <= t_same_set;
     c_same_line_q <= t_same_line;
@@ -513,6 +520,7 @@ module al1_tag_pipe
 
   // lookup corrected by the commit record
   logic [Ways-1:0] c_valid;
+  logic [Ways-1:0] c_written;
   logic [Ways-1:0] c_match;
   age_t [Ways-1:0] c_epoch;
   age_t [Ways-1:0] c_age;
@@ -523,6 +531,7 @@ module al1_tag_pipe
   logic [Ways-1:0] c_holder;
 
   assign c_valid = c_same_set_q && rec_valid_write_q ? rec_valid_q : c_tvalid_q;
+  assign c_written = c_same_set_q && rec_valid_write_q ? rec_written_q : c_twritten_q;
   assign c_tree = c_same_set_q && rec_touch_q ? rec_tree_q : c_tree_q;
   assign c_wave_age = cur_epoch_i[EpochW-1:0] - c_wave_epoch_i[EpochW-1:0];
 
@@ -547,7 +556,9 @@ module al1_tag_pipe
   logic [WayBits-1:0] c_resident_way;
 
   assign c_hit = c_load && c_op_q.scope != SCOPE_SYS && |c_fresh;
-  assign c_inplace = c_atomic && c_op_q.scope == SCOPE_WG && |c_fresh;
+  // A resident copy written since its fill can hold bytes whose write the L2 may still refuse,
+  // so a workgroup atomic on it goes to the L2 behind that write instead of running in place.
+  assign c_inplace = c_atomic && c_op_q.scope == SCOPE_WG && |(c_fresh & ~c_written);
 
   always_comb begin
     c_resident_way = '0;
@@ -602,6 +613,13 @@ module al1_tag_pipe
     if (c_install) c_valid_next[c_install_way] = 1'b1;
   end
 
+  // written since fill
+  always_comb begin
+    c_written_next = c_written;
+    if (c_store || c_inplace) c_written_next = c_written_next | c_resident;
+    if (c_install) c_written_next[c_install_way] = 1'b0;
+  end
+
   assign c_touch = c_hit || c_install;
   assign c_touch_way = c_hit ? c_resident_way : c_install_way;
   assign c_rmw = (c_store && |c_resident) || c_inplace;
@@ -621,12 +639,13 @@ module al1_tag_pipe
   end
 
   always_ff @(posedge clk_i) begin
-    rec_valid_q <= c_valid_next;
-    rec_way_q   <= c_install_way;
-    rec_epoch_q <= c_fill_epoch_i[EpochW-1:0];
-    rec_tree_q  <= c_tree_next;
-    rmw_set_q   <= {rmw_set_q[RmwTrack-2:0], c_set};
-    rmw_way_q   <= {rmw_way_q[RmwTrack-2:0], c_resident_way};
+    rec_valid_q   <= c_valid_next;
+    rec_written_q <= c_written_next;
+    rec_way_q     <= c_install_way;
+    rec_epoch_q   <= c_fill_epoch_i[EpochW-1:0];
+    rec_tree_q    <= c_tree_next;
+    rmw_set_q     <= {rmw_set_q[RmwTrack-2:0], c_set};
+    rmw_way_q     <= {rmw_way_q[RmwTrack-2:0], c_resident_way};
   end
 
   // data op
@@ -714,6 +733,8 @@ module al1_tag_pipe
   `AL1_ASSERT(OneHolderPerLine, c_lookup |-> $onehot0(c_holder))
   `AL1_ASSERT(InstallKeepsOneHolder, c_install |-> (c_holder & ~(Ways'(1) << c_install_way)) == '0)
   `AL1_ASSERT(HitIsResident, c_hit |-> |c_resident)
+  `AL1_ASSERT(InPlaceNotWritten, c_inplace |-> !(|(c_resident & c_written)))
+  `AL1_ASSERT(RmwMarksWritten, c_rmw |-> c_written_next[c_resident_way])
   `AL1_ASSERT(InstallNotBusy, c_install |-> !c_busy[c_install_way])
   `AL1_ASSERT(InstallOnlyFill, c_install |-> c_fill)
   `AL1_ASSERT(FillOpenNeedsNoError, c_fill && c_fill_open_i |-> !c_op_q.rsp_error)

@@ -140,10 +140,11 @@ module tag_holder_harness
       .perf_o           (perf)
   );
 
-  // array contents, read straight from the tag RAM flops and the valid bits
-  logic [Ways-1:0][  TagW-1:0] array_tag  [Sets];
-  logic [Ways-1:0][EpochW-1:0] array_epoch[Sets];
-  logic [Ways-1:0]             array_valid[Sets];
+  // array contents, read straight from the tag RAM flops and the valid and written bits
+  logic [Ways-1:0][  TagW-1:0] array_tag    [Sets];
+  logic [Ways-1:0][EpochW-1:0] array_epoch  [Sets];
+  logic [Ways-1:0]             array_valid  [Sets];
+  logic [Ways-1:0]             array_written[Sets];
 
   for (genvar w = 0; w < Ways; w++) begin : g_way
     for (genvar s = 0; s < Sets; s++) begin : g_set
@@ -153,7 +154,8 @@ module tag_holder_harness
   end
 
   for (genvar s = 0; s < Sets; s++) begin : g_valid
-    assign array_valid[s] = u_tag.u_tag_array.valid_q[s];
+    assign array_valid[s]   = u_tag.u_tag_array.valid_q[s];
+    assign array_written[s] = u_tag.u_tag_array.written_q[s];
   end
 
   // C lookup after the commit record correction
@@ -198,12 +200,16 @@ module tag_holder_harness
       if (u_tag.c_lookup) begin
         for (int unsigned w = 0; w < Ways; w++) begin
           assert (u_tag.c_valid[w] == array_valid[c_set][w]);
+          assert (u_tag.c_written[w] == array_written[c_set][w]);
           if (array_valid[c_set][w]) begin
             assert (u_tag.c_match[w] == (array_tag[c_set][w] == c_tag));
             assert (u_tag.c_epoch[w] == array_epoch[c_set][w]);
           end
         end
       end
+
+      // never in place on a way written since its fill
+      if (u_tag.c_inplace) assert ((u_tag.c_resident & array_written[c_set]) == '0);
 
       // an offered invalidate is admitted at once
       if (store_int_valid_i && store_int_i.src == SRC_INVAL) assert (store_int_ready);

@@ -343,5 +343,9 @@ module tb_cover
   cov_rr5_sweep_ahead_of_access: cover property (@(posedge clk_i) disable iff (!rst_ni)
       tb_top.u_dut.u_tag_pipe.grant_sweep && tb_top.u_dut.u_tag_pipe.front_ok &&
       tb_top.u_dut.u_tag_pipe.front_yields);
+  cov_rr16_written_atomic_out: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      tb_top.u_dut.u_tag_pipe.c_atomic && c_op.scope == SCOPE_WG &&
+      |(tb_top.u_dut.u_tag_pipe.c_fresh & tb_top.u_dut.u_tag_pipe.c_written) &&
+      !tb_top.u_dut.u_tag_pipe.c_inplace);
 
 endmodule
