@@ -72,7 +72,7 @@ Units and files
      - Stages A, T and C: arbitration, reservations, bank schedule, same-line hold, hit and
        install decisions, commit record, data operation handed to D.
    * - ``rtl/al1_tag_array.sv``
-     - Per-way tag and epoch RAMs and the valid bits.
+     - Per-way tag and epoch RAMs, the valid bits and the written bits.
    * - ``rtl/al1_plru.sv``
      - Tree pseudo-LRU state and victim choice.
    * - ``rtl/al1_epoch_mgr.sv``
@@ -278,7 +278,8 @@ results with it.
    * - Unit
      - Recorded at C and applied to the next operation
    * - tag pipe
-     - the set's new valid bits, the installed way with its epoch, the new pseudo-LRU tree
+     - the set's new valid and written bits, the installed way with its epoch, the new pseudo-LRU
+       tree
    * - MSHRs
      - the entry just allocated, with its index, epoch and return slot
    * - store path
@@ -531,9 +532,10 @@ cycle in which its last result beat is written, and the store path reports it as
 write-data channel (``wd_pending_o``). Its slot is queued at C in a four-entry write-through
 queue, whose head names the entry of each result, and the bit clears as the last result beat
 leaves the queue. A pending entry may be closed by a release, a timeout or a full buffer, and it
-may be pushed, but its data are not read before the bit clears. A second in-place atomic of the
-same entry can reach C in the cycle in which the first result is written, and it sets the bit
-again. Reset clears the queue, the bits and the result valid of the data banks together.
+may be pushed, but its data are not read before the bit clears. An in-place result always opens
+a new entry, because its line was not written since its fill and the miss of that fill pushed
+every entry of the line (``ThroughOnUnpushedEntry``). Reset clears the queue, the bits and the
+result valid of the data banks together.
 
 The write-data channel reads one beat of a pushed entry per cycle, and the RAM returns it in the
 next cycle. A read never meets a write of its row in the same cycle, because stores and
@@ -726,11 +728,12 @@ because the atomic's write tag can be freed soon after, and the other waits one 
 deferred register. That register is empty again by the next data beat, since an acknowledgement
 beat never starts an assembly.
 
-``rst_ni`` resets every control register, including the valid bits and the pseudo-LRU trees,
-which are flops. A reset therefore empties the cache in one cycle, and the first cycle after
-reset can accept a request. RAM contents are don't-care after reset, and the simulation models
-start them with random contents. While reset is low no front-side request is accepted and no
-valid output or link credit is asserted. The L2 partner must be reset with the block.
+``rst_ni`` resets every control register, including the valid and written bits and the
+pseudo-LRU trees, which are flops. A reset therefore empties the cache in one cycle, and the
+first cycle after reset can accept a request. RAM contents are don't-care after reset, and the
+simulation models start them with random contents. While reset is low no front-side request is
+accepted and no valid output or link credit is asserted. The L2 partner must be reset with the
+block.
 
 RAM wrappers and macro mapping
 ------------------------------
@@ -780,7 +783,8 @@ in the cycle after a read.
      - 4 of 32 x 42, 4 ``fakeregfile_64x64``
 
 Swept sizes with fewer than 32 sets build the tag arrays from flops through the same wrapper. The
-valid bits, pseudo-LRU trees, MSHRs and response buffer lines are flops in every build.
+valid and written bits, pseudo-LRU trees, MSHRs and response buffer lines are flops in every
+build.
 
 Atomic unit
 -----------
@@ -789,3 +793,8 @@ The atomic unit (``rtl/al1_atomic.sv`` with the lane ALU in ``rtl/al1_amo_alu.sv
 reduction combining buffer, the drain of its entries and the table of returning atomics by write
 tag. The in-place ALU of workgroup atomics runs in the data banks at E. Its paths, the combining
 rules and its ports are described in the atomic unit's reference.
+
+A workgroup atomic runs in place when its line is resident, fresh for its wave and not written
+since its fill. Each way has a written bit beside its valid bit, which a store that updates the
+resident copy or an in-place atomic sets at C and an install clears. The in-place decision
+adds only this bit, masked into the fresh ways, to the lookup at C.

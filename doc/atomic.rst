@@ -16,18 +16,28 @@ An atomic takes one of three paths, decided at stage C:
 
    * - Atomic
      - Path
-   * - Workgroup scope, line resident and fresh for the wave
+   * - Workgroup scope, line resident, fresh for the wave and not written since its fill
      - In-place ALU in the data banks. The old line is read at D, the result is computed at E and
        written back at W. The old value goes to the return slot if asked. The result is written
        through at W as a store into the write-combining buffer.
-   * - No-return, device or system scope, or workgroup scope that misses
+   * - Any other no-return atomic
      - Reduction. Merged into the combining buffer and sent to L2 as one ``LINK_REDUCE`` message
        per entry.
-   * - Returning, device or system scope, or workgroup scope that misses
+   * - Any other returning atomic
      - Sent to L2 as its own ``LINK_ATOMIC`` message. The old line comes back as a DATA response
        and is returned in per-wave order.
 
+A resident copy counts as written from the C of a store or in-place atomic that updates it until
+a fill installs the line again. Such a copy can hold bytes whose write the L2 has not yet
+acknowledged and may still refuse, so an atomic on it would compute on bytes that the memory
+model may later exclude. A fill carries the L2's own state, because the L2 reads it after every
+earlier write to the line. The tag pipe keeps the written bit of every way beside its valid bit
+and corrects it with the commit record like the valid bits.
+
 Every reduction and every atomic that goes to L2 invalidates the resident copy of its line at C.
+An atomic that goes to L2 first pushes the line's unpushed write-combining entry, which holds any
+store or in-place result not yet sent, so the L2 performs that write first and the atomic works
+on its bytes, or on the value from before it when the write is refused.
 Every legal atomic closes an open MSHR of its line at C, so a fill that was read before the atomic
 installs nothing.
 
@@ -306,7 +316,7 @@ Unit ports (``al1_atomic``)
      - Operation and its data at C.
    * - ``c_inplace_i``
      - in
-     - The atomic at C runs in the in-place ALU (workgroup scope, resident, fresh).
+     - The atomic at C runs in the in-place ALU.
    * - ``phase_i[Waves]``
      - in
      - Current release phase of every wave.

@@ -6,7 +6,7 @@ and the plan. They worked concrete cases through it and reported only faults the
 a failing case. A second review of the plan added the findings SR-1 to SR-5, and a review of the
 running block added RR-1 to RR-12. A review of the changes that cut paths between units (the
 acquire epoch read at T, the in-place result leaving the data banks at W and the drain request
-formed from registers) added RR-13 and RR-14, and a fault that a random test found added RR-15.
+formed from registers) added RR-13 and RR-14, and faults that tests found added RR-15 and RR-16.
 The table keeps each finding, its severity, the fix now in the design and the test that covers it. A test named here fails without its fix unless the row says
 otherwise.
 
@@ -306,7 +306,7 @@ otherwise.
      - Plan text only. Stage A already books a store's bank read and write slots and the
        same-line hold for every workgroup atomic and reserves a write-combining entry for it.
        The microarchitecture reference now says so.
-     - ``wc_inplace`` (a second in-place atomic and a store right behind an in-place atomic),
+     - ``wc_inplace`` (a second workgroup atomic and a store right behind an in-place atomic),
        assertion ``StoreMeetsAmoResult``. Not run on a design without the booking.
    * - RR-15
      - The response buffer classifies a beat in the cycle after it arrives, against tag state that
@@ -326,3 +326,22 @@ otherwise.
        atomic with that tag. ``amoerr_mixed`` fails there without the fix.
        ``link_unknown_tag_next`` fails on a copy without the fix (small build, seed 1), on
        ``TakenTagSentBefore``.
+   * - RR-16
+     - Wave 0 loads line X, whose word 0 holds V in the L2, and the fill installs it. Wave 1
+       stores 0x11111111 to word 0, which updates the resident copy, and releases at device
+       scope, so the write leaves as ``LINK_WRITE``. Wave 0 then sends a workgroup-scope
+       returning add of 1 to word 0, which finds X resident and fresh and runs in place. The L2
+       acknowledges the write with the error flag 60 cycles after its request. The atomic
+       returns 0x11111111 and its write-through leaves 0x11111112 in the L2, where the memory
+       model requires V and V + 1. Any atomic from 55 cycles before the acknowledgement to 3
+       cycles after it fails the same way, because the resident copy holds the bytes of stores
+       and in-place results whose writes the L2 has not acknowledged.
+     - serious
+     - Each way has a written bit beside its valid bit. A store hit or an in-place atomic sets it
+       at C, an install clears it, and the commit record corrects it like the valid bits. A
+       workgroup atomic runs in place only on a copy that is resident, fresh and not written, and
+       otherwise goes to the L2 behind the write-combining entry of its line and drops the copy
+       (assertions ``InPlaceNotWritten`` and ``ThroughOnUnpushedEntry``, proof ``tag_holder``).
+     - ``write_inplace_error`` on both builds, ``write_error_remote_wg``, and ``atomic_written``
+       (a workgroup atomic 0 to 5 cycles behind a store or in-place atomic of its line, with that
+       write refused in half the rounds).

@@ -90,8 +90,9 @@ Proofs
      - ``al1_tag_pipe`` with ``al1_tag_array`` and ``al1_plru``
      - 2 sets, 2 ways, 4 tags per set, 4-bit epochs, two-beat lines
      - Two valid ways of one set never hold the same tag. The lookup at C, corrected by the
-       commit record, equals the tag, epoch and valid arrays. An invalidate offered at A is
-       admitted in the same cycle.
+       commit record, equals the tag, epoch, valid and written arrays. No atomic runs in place
+       on a way written since its fill. An invalidate offered at A is admitted in the same
+       cycle.
      - prove, PDR (ABC)
 
 ``epoch_window_line`` did not finish as an unbounded proof (``abc pdr`` passed 37 frames in about

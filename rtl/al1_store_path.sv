@@ -469,7 +469,7 @@ module al1_store_path
   assign through_done = w_amo_valid_i && w_amo_last_i;
 
   // The bit clears in the cycle the last result beat is written, so the channel reads the row
-  // from the next cycle on, and a second in-place atomic at C in that cycle sets it again.
+  // from the next cycle on.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= '0;

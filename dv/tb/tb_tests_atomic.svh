@@ -1078,6 +1078,66 @@ task automatic test_atomic_reset();
   drain_all();
 endtask
 
+// A workgroup atomic on a resident line that a store or an in-place atomic of another wave wrote
+// since its fill, 0 to 5 cycles behind that write and in every fourth round behind the release
+// that sends it. It must go to the L2 behind that write, so a returning one sees its bytes. In
+// odd rounds the write fails, and the atomic must work on the value from before it.
+task automatic test_atomic_written();
+  u_l2.set_random_latency(4, 40);
+  for (int unsigned round = 0; round < 48; round++) begin
+    line_addr_t x = fresh_line();
+    int unsigned w = round % Waves;
+    int unsigned v = (round + 1) % Waves;
+    bit fail_write = round[0];
+    bit by_atomic = round[1];
+    bit ret = !round[2] || round[4];
+    bit wide = round[3];
+    int unsigned gap = round % 6;
+    byte_mask_t mask = atomic_mask(wide, round[4] ? 32'h0000_0001 : sparse_lanes() | 32'h1);
+    int unsigned sent_before = u_ref.atomic_msgs + u_ref.reduce_msgs;
+    int unsigned rel_before = u_ref.rel_done[v];
+    longint start;
+
+    void'(send_load(w, x));
+    void'(send_load(v, x));
+    wait_quiet();
+    if (fail_write) begin
+      u_l2.set_error_kinds(8'(1 << LINK_WRITE));
+      u_l2.set_ack_error_rate(1000);
+    end
+
+    if (by_atomic) begin
+      void'(send_atomic(v, x, mask, round[0] ? AMO_XOR : AMO_ADD, wide, round[5], SCOPE_WG,
+                        atomic_operands(wide)));
+    end else begin
+      void'(send_store(v, x, mask));
+    end
+    if (round % 4 == 3) void'(send_release(v));
+    wait_cycles(gap);
+    void'(send_atomic(w, x, mask, round[5] ? AMO_ADD : AMO_XOR, wide, ret, SCOPE_WG,
+                      atomic_operands(wide)));
+    if (round % 3 == 0) void'(send_load(w, x));
+    void'(send_release(v));
+    void'(send_release(w));
+    start = u_ref.cycle;
+    while (u_ref.rel_done[v] == rel_before && u_ref.cycle - start < 2000) @(posedge clk);
+    wait_quiet();
+    u_l2.set_ack_error_rate(0);
+    u_l2.set_error_kinds('1);
+
+    if (u_ref.atomic_msgs + u_ref.reduce_msgs == sent_before) begin
+      u_ref.fail($sformatf("round %0d: the atomic on line %h ran in place on a written copy", round,
+                           x));
+    end
+    if (fail_write) regs_clear_errors();
+
+    void'(send_load(w, x));
+    void'(send_load(v, x));
+    wait_quiet();
+  end
+  drain_all();
+endtask
+
 `TB_TEST("atomic_hot_counter", test_atomic_hot_counter(1'b0))
 `TB_TEST("atomic_hot_release", test_atomic_hot_counter(1'b1))
 `TB_TEST("atomic_hot_counter_remote", test_atomic_hot_counter(1'b0, 1'b1))
@@ -1093,3 +1153,4 @@ endtask
 `TB_TEST("atomic_return", test_atomic_return())
 `TB_TEST("atomic_illegal", test_atomic_illegal())
 `TB_TEST("atomic_random", test_atomic_random())
+`TB_TEST("atomic_written", test_atomic_written())

@@ -360,7 +360,7 @@ task automatic wc_test_line_byte();
   wc_settle();
 endtask
 
-// Workgroup atomics in place on lines with combined stores pending, and stores of other waves to
+// Workgroup atomics on resident lines with combined stores pending, and stores of other waves to
 // the same line in the cycles around them.
 task automatic wc_test_inplace();
   int unsigned waves_used = Waves < 8 ? Waves : 8;
@@ -372,7 +372,8 @@ task automatic wc_test_inplace();
   set_cmb_timeout(200);
   for (int unsigned i = 0; i < 4; i++) pool.push_back(line_at(48 + i, 72));
 
-  // every line resident and fresh for every wave, so every workgroup atomic runs in place
+  // Every line is resident and fresh for every wave. A workgroup atomic runs in place until a
+  // store or an in-place atomic writes the line, and goes to L2 after that.
   for (int unsigned round = 0; round < 3; round++) begin
     set_timeouts(round == 0 ? WcTimeoutLong : $urandom_range(120, 10), 200);
     foreach (pool[i]) void'(send_load(0, pool[i]));
@@ -437,11 +438,9 @@ task automatic wc_test_inplace();
     wait_quiet();
     foreach (pool[i]) begin
       int unsigned sent = wc_msgs(LINK_REDUCE, pool[i], from) + wc_msgs(LINK_ATOMIC, pool[i], from);
-      if (sent != 0) begin
-        u_ref.fail(
-            $sformatf(
-            "round %0d: %0d workgroup atomics on resident line %h went to L2", round, sent, pool[i]
-            ));
+      if (sent == 0) begin
+        u_ref.fail($sformatf("round %0d: no workgroup atomic on written line %h went to L2", round,
+                             pool[i]));
       end
     end
     wc_settle();
