@@ -12,7 +12,7 @@ endtask
 
 // Workgroup atomics meet remote writes and adds on their words, one fresh line per round. Every
 // variant but 6 first fills the line for the atomic's wave, so the atomic runs in place unless
-// the wave acquires again.
+// the wave acquires again or a store or in-place atomic has written the copy.
 //   0  remote operation applied, then the atomic
 //   1  remote operation applied, then the atomic of another wave that did not fill the line
 //   2  the atomic, then a remote operation 0 to 12 cycles after its handshake, or in half of
@@ -20,13 +20,15 @@ endtask
 //      cycles after the release's handshake
 //   3  remote operation applied, then an acquire of the wave, so the atomic misses
 //   4  remote operation, atomic, a second remote operation, a second atomic of the same wave
-//   5  remote operation, a store of another wave to part of the atomic's words, then the atomic
+//   5  remote operation, a store of another wave to part of the atomic's words, then the atomic,
+//      which goes to L2 because the store wrote the copy
 //   6  line not resident: a device atomic of another wave and the atomic, a remote operation
 //      0 to 12 cycles later
 //   7  remote operation, atomic, release, then a second remote operation before the loads
 // Each round ends with loads of both waves, their releases, an acquire and a load of the wave.
-// Where the atomic runs in place on a copy that lacks the remote operation (variants 0, 1, 4,
-// 5 and 7), the reference model must have found that the write-through overwrote it.
+// Where the atomic runs in place on a copy that lacks the remote operation (variants 0, 1, 4
+// and 7), the reference model must have found that the write-through overwrote it, and in
+// variant 5 it must not.
 task automatic test_atomic_remote_wg();
   int unsigned rounds = 96;
   int unsigned overwrites = 0;
@@ -118,7 +120,11 @@ task automatic test_atomic_remote_wg();
     void'(send_load(w, l));
     wait_quiet();
 
-    if (variant inside {0, 1, 4, 5, 7}) begin
+    if (variant == 5 && u_ref.wg_remote_skipped != skipped_before) begin
+      u_ref.fail($sformatf("round %0d variant 5: the atomic on line %h ran in place on a written copy",
+                           round, l));
+    end
+    if (variant inside {0, 1, 4, 7}) begin
       if (u_ref.wg_remote_skipped == skipped_before) begin
         u_ref.fail($sformatf(
                    "round %0d variant %0d: the in-place atomic on line %h kept the remote operation that L2 applied after the fill",

@@ -689,13 +689,17 @@ task automatic wc_test_reset();
   end
 endtask
 
-// An in-place atomic merges into an entry in the cycle its timeout closes it, while a drain
-// admitted for another closed entry reaches C next and pushes the older one, so the channel can
-// ask for the entry's first beat while the result is still in the write stage. The release and
-// atomic are swept across the timeout cycle.
+// A workgroup atomic meets the entry of a store to its line in the cycle its timeout closes it,
+// while a drain admitted for another closed entry reaches C next. The release and atomic are
+// swept across the timeout cycle. The store wrote the resident copy, so every atomic must go to
+// L2 behind the store's write. Before atomics stopped running in place on written copies, this
+// traffic merged the in-place result into the closing entry and made the channel wait for the
+// result's write, which no longer happens and is only counted.
 task automatic wc_test_stage_race();
   int unsigned timeout = 24;
   longint holds = wc_stage_holds;
+  int from = release_link_log.size();
+  line_addr_t written[$];
   u_l2.set_random_latency(4, 20);
   u_l2.set_credit_delay(0, 1);
   set_cmb_timeout(200);
@@ -729,12 +733,16 @@ task automatic wc_test_stage_race();
     ));
     wait_quiet();
     wc_settle();
-  end
-  $display("%0d cycles in which a beat waited for the write of its result", wc_stage_holds - holds);
-  if (wc_stage_holds == holds) begin
-    u_ref.fail("no write-combining beat waited for the write of its in-place result");
+    written.push_back(r);
   end
   drain_all();
+  $display("%0d cycles in which a beat waited for the write of its result", wc_stage_holds - holds);
+  foreach (written[i]) begin
+    if (wc_msgs(LINK_REDUCE, written[i], from) == 0) begin
+      u_ref.fail($sformatf("round %0d: the atomic on written line %h did not go to L2", i,
+                           written[i]));
+    end
+  end
 endtask
 
 `TB_TEST("wc_merge", wc_test_merge())
