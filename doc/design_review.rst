@@ -344,4 +344,6 @@ otherwise.
        (assertions ``InPlaceNotWritten`` and ``ThroughOnUnpushedEntry``, proof ``tag_holder``).
      - ``write_inplace_error`` on both builds, ``write_error_remote_wg``, and ``atomic_written``
        (a workgroup atomic 0 to 5 cycles behind a store or in-place atomic of its line, with that
-       write refused in half the rounds).
+       write refused in half the rounds). Without the fix ``write_error_remote_wg`` fails on the
+       large build at seed 1 on a returning atomic's old value, and ``atomic_written`` fails in its
+       first round, where the atomic runs in place.
