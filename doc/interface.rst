@@ -239,7 +239,8 @@ Atomic
    atomic (``amo_return``) returns the lane's old values on the response port, in order with the
    wave's loads, with the lanes of its request. A no-return atomic completes silently, and a
    release of the wave is its fence exactly as for a store. A workgroup-scope atomic on a line
-   that is resident and fresh for its wave is performed in the L1 and written through. Every other
+   that is resident, fresh for its wave and not written by a store or an in-place atomic since
+   its fill is performed in the L1 and written through. Every other
    atomic is performed by the L2, and no-return ones to one line may be combined into one
    reduction message. The atomic unit's reference gives the paths in detail.
 

@@ -357,6 +357,10 @@ reaches at the top level.
    * - ``cov_rr5_sweep_ahead_of_access``
      - RR-5
      - the urgent sweeper takes the tag slot ahead of a load, store or atomic that could go
+   * - ``cov_rr16_written_atomic_out``
+     - RR-16
+     - a workgroup atomic finds its line resident and fresh but written since its fill, and goes
+       to the L2
 
 Throughput tests
 ----------------
@@ -667,8 +671,9 @@ The L2 model can return write-data credits on a delay of its own for them.
      - Workgroup atomics of every opcode and width, one in four returning, on resident lines with
        zero to three combined stores pending, each followed directly by a store of
        another wave to the atomic's lanes or other bytes, a second in-place atomic and a store, a
-       load or a release. Every line is resident and fresh for every wave, so no ``LINK_REDUCE``
-       or ``LINK_ATOMIC`` may reach the link. Then, on a fresh line, an in-place atomic behind a
+       load or a release. Every line is resident and fresh for every wave, and an atomic on a line
+       that a store wrote since its fill must reach the L2 as a ``LINK_REDUCE`` or
+       ``LINK_ATOMIC``. Then, on a fresh line, an in-place atomic behind a
        store burst is met zero to three cycles later by a load of a wave that acquired after the
        fill, a device reduction, a release or a store of another wave.
    * - ``wc_wd_backpressure``
@@ -694,8 +699,9 @@ The L2 model can return write-data credits on a delay of its own for them.
        follow 12 cycles before to 3 cycles after the 24-cycle ``WC_TIMEOUT``, zero to two cycles
        apart, in 48 rounds. The atomic can then merge in the cycle its entry times out, and a
        drain admitted for the released entry pushes the older entry, so the write-data channel
-       asks for its first beat in the cycle in which the result is written. On both builds at
-       least one beat must wait for that write.
+       asks for its first beat in the cycle in which the result is written. A line written by a store
+       no longer takes an in-place atomic, so every atomic of this traffic must reach the L2 as a
+       reduction, and only beats that wait for a result are counted.
    * - ``wc_empty_mask``
      - 16 stores with an empty mask to fresh lines, half of them resident. Half are alone and
        half join an entry that a store of another wave opened in the cycle before, half are
@@ -984,7 +990,8 @@ message and final line against the reference model, and each test adds the check
        wave, before each of two atomics of the same wave, before a store of another wave to part
        of the atomic's words, or before the atomic and once more after its write-through. The
        atomic must run in place in these rounds, so the model must have found that its
-       write-through overwrote the remote operation. In the other variants the remote operation
+       write-through overwrote the remote operation, except behind the store of another wave,
+       where the line is written and the atomic must go to the L2. In the other variants the remote operation
        is applied 0 to 12 cycles after the atomic's handshake, or 0 to 44 cycles after a release
        of the wave that sends the write-through, or the wave acquires between the remote operation and the
        atomic, which then misses and must include the remote operation, or the line is not
@@ -1098,19 +1105,18 @@ build, 30 to 44 writes and 18 to 35 reductions on the small one), and the model 
 It held 18 to 86 release completions for them, let 0 to 3 releases pass a store that such a
 message carried, and checked 8 or 9 loads leniently in each run.
 
-``write_error_remote_wg`` passed at seeds 1 to 3 on the small build and at seed 3 on the large
-one, and it is listed in ``dv/known_failing.txt`` for the large build. At seed 1 on the large
-build, in the random traffic on line ``0x100389``, a write message with the error flag
-acknowledged in cycle 13978 carried an in-place add of wave 14 and a store of wave 0 that left
-byte 0 at 0x02. Workgroup atomics of waves 10 (xor, operand byte 0xa5) and 13 (add, operand byte
-0x61) on the same word had been accepted in cycles 13953 and 13965, before that acknowledgement.
-The write message that carried them was performed in cycle 14019 with byte 0 at 0x08, which is
-0x02 xor 0xa5 plus 0x61. Applied to the value from before the failed store (0xf8) the two give
-0x5d and then 0xbe, which the reference model expects. The design therefore applied atomics to
-the bytes of a store that failed, which the interface specification excludes under Memory model.
-At seed 2 on the large build the test failed in cycle 9942, where a returning atomic of wave 30
-on line ``0x100349`` returned 0xde5e83b0 for lane 9 against an expected old value of 0x5f5e1e2f.
-That run has not been worked through.
+``write_error_remote_wg`` passed at seeds 1 to 3 on both builds once a workgroup atomic ran in
+place only on a line not written since its fill (design review RR-16). Before that it failed on
+the large build at seeds 1 and 2, where workgroup atomics accepted before the error
+acknowledgement of a write to their words were applied to the failed bytes.
+
+``atomic_written`` (atomic tests) runs 48 rounds of a workgroup atomic 0 to 5 cycles behind a
+store or an in-place atomic of another wave to the same line, in every fourth round behind the
+release that sends that write, with the write refused in odd rounds. The atomic must send a
+message of its own to the L2, and a returning one must see the write's bytes, or the value from
+before a refused write. Operands are random, because the reference model takes an atomic that
+leaves its words unchanged behind a refused write for one carried in that write. It passed at
+seeds 1 to 3 on both builds and fails on the design before RR-16 in its first round.
 
 Line age
 --------

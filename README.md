@@ -1,15 +1,15 @@
 # Alluvium-L1
 
 Alluvium-L1 is a scoped-coherence vector L1 data cache for one GPU compute unit, written in
-SystemVerilog for the ASAP7 PDK at 450 MHz. It takes one coalesced 128-byte line request per
-cycle, returns loads in order per wave, and talks to the L2 slices over a credit-based link. The
+SystemVerilog for the ASAP7 PDK at 450 MHz. It takes one coalesced 128-byte load per cycle
+(store streams run slower, see Known issues), returns loads in order per wave, and talks to the L2 slices over a credit-based link. The
 cache is write-through, no-write-allocate and never snooped. A line carries the epoch in which its
 miss was issued, a wave keeps the epoch of its last acquire, and a lookup hits only on a line not
 older than the wave's epoch, so an acquire costs a few cycles whatever the cache size.
 
 The design is version 1.0 (`ID` reads 0x414C3110), which is not yet released, because the layout
-flow has taken only three units and two parts of the atomic unit to sign-off, and a known fault
-remains (see Known issues).
+flow has taken only two units and two parts of the atomic unit to sign-off with the present
+constraints, and store streams miss the request rate (see Known issues).
 
 ```
   coalescer                                                        APB
@@ -111,6 +111,7 @@ Each figure was printed by `make test` at seed 1, by the test named with it.
 | Hot counter, device adds of every wave to one line (32 waves large, 8 small) | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter`) | 181.6 | 176.1 |
 | Hot counter with remote units reducing the same words | at least 8 lane operations per L2 message | `make test` (`atomic_hot_counter_remote`) | 177.6 | 172.8 |
 | Hot counter, every wave adding to all 32 words of one line, 16 rounds | at least 8 lane operations per L2 message | `make test` (`release_hot_wave_wide`) | 2,048 | 2,048 |
+| Single-lane stores of rotating waves, every store able to merge, on 2, WcEntries - 1, WcEntries and 2 WcEntries lines | at least 0.95 (large), 0.47 (small) requests per cycle, the hit-stream figures | `make test` (`store_stream`) | 0.500, 0.167, 0.125, 0.125 | 0.250, 0.125, 0.100, 0.100 |
 
 | Target | State of the design |
 | --- | --- |
@@ -120,35 +121,46 @@ Each figure was printed by `make test` at seed 1, by the test named with it.
 | `make mutants` | 27 of the 30 drawn faults killed, 2 proved equivalent with eqy and 1 with a SymbiYosys miter, none waived, and the 4 planted faults killed |
 | `make model` | the six runs of its last full run and the 3-bit epoch run added since found no error |
 | `make sweep` | 45 tests on the eight builds, all passed at seeds 1 and 2, with the reference model's line-age check and remote ordering (see the sign-off reference) |
-| `make synth` | large build meets 2,222 ps before placement with +242.2 ps, and every pair of units has at least 222 ps |
-| `make pnr` | unit by unit, the atomic unit in four parts (see the sign-off reference); the register block, the epoch manager, the tag pipe, the lane ALU and the entry control (reduced sizes) meet sign-off, the L2 link met it before its last changes, no other unit or part has |
-| `make gates-reset`, `make gates` | every checked output known after reset on the netlists of nine units and parts, `smoke` passed on three (register block, epoch manager, tag pipe) |
+| `make synth` | large build meets 2,222 ps before placement with +311.7 ps, every pair of units has at least 222 ps of setup slack (worst +311.7 ps) and no negative hold slack (worst +4.9 ps) |
+| `make pnr` | unit by unit, the atomic unit in four parts (see the sign-off reference); with the present constraints the register block, the epoch manager, the lane ALU and the entry control (reduced sizes) meet sign-off, and no other unit or part has |
+| `make gates-reset`, `make gates` | every checked output known after reset on the present netlists of the register block, the epoch manager and the entry control, and on six netlists of earlier runs; `smoke` passed only on netlists of earlier runs (register block, epoch manager, tag pipe) |
 
 The sign-off results (`doc/signoff.rst`) give each run with its parameters and what was not run.
 
 ## Known issues
 
-- Not released, because only the register block, the epoch manager, the tag pipe, the lane ALU
-  and the atomic unit's entry control (at reduced sizes) meet sign-off in layout. The L2 link met
-  it before its last RTL changes. The data banks and store path changed after their last runs,
-  and the MSHR file, the accumulate stage and the entry data have no finished run with the present
-  SDC.
-  The return path routed on the wider floorplan with no DRC violation, but failed fast-corner
-  output hold by 6.1 ps, because its routed tree starts 11.9% before the 300 ps port clock
-  latency. The SDC now gives it its routed tree's 264 ps, which no run has used yet.
-- `make gates` passed `smoke` only with the netlists of the register block, the tag pipe and the
-  epoch manager. `make gates-reset` cannot check the lane ALU and the combining entry data, which
-  have no reset state or control output. `make gates` runs that check first and was not run for
-  the lane ALU.
+- Not released, because only the register block, the epoch manager, the lane ALU and the atomic
+  unit's entry control (at reduced sizes) meet sign-off in layout with the present constraints,
+  which time every port against the unit's own tree at each corner with hold budgets that add up,
+  clock uncertainty, port loads and input drivers. The tag pipe's first run with them, on the RTL
+  with the written bit, stopped in global routing with 33 overflows, and its second run is owed.
+  The MSHR file, return path, data banks, store path, L2 link, accumulate stage and entry data
+  have no run with the present constraints. The runs with the earlier constraints are kept in the
+  sign-off reference.
+- Store streams miss the request rate of the requirements (one access per cycle, taken as the
+  hit-stream figures of 0.95 and 0.47). `store_stream` measures 0.500, 0.167, 0.125 and 0.125
+  requests per cycle on the large build and 0.250, 0.125, 0.100 and 0.100 on the small one, and is
+  listed in `dv/known_failing.txt`. A store reserves a write-combining entry at stage A whether or
+  not it will merge, the buffer counts as full and closes its oldest open entry once every free
+  entry is reserved, and every store books a bank read and write whether or not its line is
+  resident.
+- A workgroup atomic runs in place only on a line that no store or in-place atomic has written
+  since its fill, because such a copy can hold bytes whose write the L2 may still refuse. On any
+  other resident line it goes to the L2 like a device-scope atomic and drops the copy, so only
+  the first of several workgroup atomics to a line after its fill runs in place.
+- `make gates` did not run `smoke` on any netlist of the present constraints. A run on the register
+  block was stopped during its testbench build to free memory. `make gates-reset` cannot check the
+  lane ALU and the combining entry data, which have no reset state or control output.
+- The reference model takes a workgroup atomic that goes to the L2 behind a refused write, with an
+  operand that leaves its words unchanged (xor 0, for example), for one carried inside the failed
+  write, and then reports an atomic with no owner and a false release error. `atomic_written`
+  draws random operands to stay clear of it.
+- The register reference does not settle which error is recorded when two pipeline errors, or two
+  link errors of different beats, are reported in one cycle, so `corner_err_pairs` accepts either
+  there. No test sends an error acknowledgement of a system acquire or release.
 - A returning atomic that the L2 performed before its response was cut off stays in the L2's
   memory, although its wave is told that it was not performed. The block cannot tell whether an L2
   that broke the link protocol performed it.
-- In-place workgroup atomics accepted before the error acknowledgement of a write to their words
-  are applied to the failed bytes, and their results are written through. The interface
-  specification (Memory model) says later atomics are applied to the value from before a failed
-  store, so `write_error_remote_wg` fails on the large build and is listed in
-  `dv/known_failing.txt`. The specification gives loads a grace of four cycles after the
-  acknowledgement and in-place atomics none, and which of the two is to change is open.
 - While the bytes of a write refused in its request cycle are not yet known, the reference model
   lets loads of its line return or skip any version that write may carry.
 - `corner_err_pairs` cannot place `LINK_CREDIT` one edge before `LINK_DATA` or `LINK_ACK`, or one
