@@ -303,25 +303,17 @@ if {[dict size $units] > 0} {
       }
     }
   }
-  set pairs [open $out/crossing_pairs.rpt w]
-  foreach path_end [find_timing_paths -path_delay max -group_path_count 1 -endpoint_path_count 1] {
-    set line [path_line pair $path_end]
-    if {[llength [split [lindex $line 7] ,]] > 1} {
-      puts $pairs $line
+  # worst setup and hold path of every pair, each group being a pair
+  foreach {file section check} {crossing_pairs pair max crossing_hold hold min} {
+    set pairs [open $out/$file.rpt w]
+    foreach path_end [find_timing_paths -path_delay $check -group_path_count 1 -endpoint_path_count 1] {
+      set line [path_line $section $path_end]
+      if {[llength [split [lindex $line 7] ,]] > 1} {
+        puts $pairs $line
+      }
     }
+    puts $pairs "pairs [llength $domains]"
+    close $pairs
   }
-  puts $pairs "pairs [llength $domains]"
-  close $pairs
-
-  # The same groups give the worst hold path of every pair.
-  set pairs [open $out/crossing_hold.rpt w]
-  foreach path_end [find_timing_paths -path_delay min -group_path_count 1 -endpoint_path_count 1] {
-    set line [path_line hold $path_end]
-    if {[llength [split [lindex $line 7] ,]] > 1} {
-      puts $pairs $line
-    }
-  }
-  puts $pairs "pairs [llength $domains]"
-  close $pairs
   report_checks -path_delay max -group_path_count 1 -endpoint_path_count 1 -fields {slew cap fanout net} -digits 1 > $out/crossing_paths.rpt
 }
