@@ -59,6 +59,7 @@ module tb_l2_model
     byte_mask_t  mask;
     logic        answered;
     logic        acked_error;
+    logic        forced_error;
   } pending_t;
 
   // one response waiting for the response channel
@@ -112,6 +113,9 @@ module tb_l2_model
   int unsigned                answer_permille = 0;
   logic        [         7:0] refuse_kinds = '0;
   int unsigned                refuse_permille = 0;
+  bit                         fault_armed = 1'b0;
+  line_addr_t                 fault_line;
+  int unsigned                fault_latency;
 
   // statistics, readable by the testbench
   int unsigned                reads_performed = 0;
@@ -259,6 +263,20 @@ module tb_l2_model
   task automatic set_refuse_on_request(logic [7:0] kinds, int permille);
     refuse_kinds    = kinds;
     refuse_permille = permille;
+  endtask
+
+  // The next LINK_WRITE of this line is performed latency cycles after its request and
+  // acknowledged with the error flag, whatever the error rates. The L1 sees the acknowledgement
+  // latency edges after the edge at which the request was on the channel, unless another
+  // response holds the channel then.
+  task automatic fail_next_write(line_addr_t line, int unsigned latency);
+    fault_armed   = 1'b1;
+    fault_line    = line;
+    fault_latency = (latency < 1) ? 1 : latency;
+  endtask
+
+  task automatic clear_write_fault();
+    fault_armed = 1'b0;
   endtask
 
   // One data beat with this tag and beat index, driven at the falling edge delay edges from now.
@@ -511,6 +529,7 @@ module tb_l2_model
     hold_partner   = 1'b0;
     partner_next   = 1'b0;
     beyond_after   = 0;
+    fault_armed    = 1'b0;
   endfunction
 
   // request channel
@@ -570,6 +589,11 @@ module tb_l2_model
       end
       entry.answered = 1'b1;
       latency = 1;
+    end
+    if (fault_armed && kind == LINK_WRITE && link_req_i.line == fault_line && !entry.answered) begin
+      fault_armed = 1'b0;
+      entry.forced_error = 1'b1;
+      latency = fault_latency;
     end
     entry.kind = kind;
     entry.tag = tag;
@@ -681,7 +705,8 @@ module tb_l2_model
         end
       end
       LINK_WRITE, LINK_REDUCE: begin
-        error = entry.acked_error || (error_kinds[entry.kind] && chance(ack_error_permille));
+        error = entry.acked_error || entry.forced_error ||
+            (error_kinds[entry.kind] && chance(ack_error_permille));
         if (error) begin
           // the failed write is reported with its data so the checker can drop it
           if (!entry.acked_error) ack_errors_injected++;
