@@ -259,6 +259,17 @@ module tb_ref_model
 
   bit atomic_failed[longint];
   owner_t atomic_owner[link_tag_t];
+
+  // A returning atomic answered while an earlier store or atomic of its words has neither been
+  // performed nor failed is checked once every one of them has. Its old value must leave out a
+  // write that then fails, which the L1 cannot know when it answers in place.
+  typedef struct packed {
+    load_t ld;
+    rsp_t  r;
+  } atomic_check_t;
+
+  atomic_check_t atomic_checks[$];
+  int unsigned atomic_checks_held;
   bit atomic_msg_claimed[longint];
   empty_atomic_q_t empty_atomics[line_addr_t];
   bit empty_claimed[longint];
@@ -407,6 +418,7 @@ module tb_ref_model
     atomic_msgs = 0;
     ack_errors_seen = 0;
     atomic_errors_owed = 0;
+    atomic_checks_held = 0;
     early_open = 0;
     early_acks = 0;
     early_named = 0;
@@ -796,6 +808,20 @@ module tb_ref_model
       if (is_atomic(history[k][i].kind)) return 1;
     end
     return 0;
+  endfunction
+
+  // the value of a word just ahead of request s in its history, failed versions left out
+  function automatic logic [31:0] word_ahead(line_addr_t line, int unsigned word, longint s);
+    logic [31:0] value = 'x;
+    if (!line_known.exists(line)) return value;
+    for (int unsigned t = 0; t < 4; t++) begin
+      longint k = key(line, 4 * word + t);
+      int at = -1;
+      foreach (history[k][i]) if (history[k][i].seq == s) at = i;
+      if (at < 0) return 'x;
+      value[8*t+:8] = value_before(k, at);
+    end
+    return value;
   endfunction
 
   function automatic longint wg_limit_of(longint s);
@@ -1795,6 +1821,7 @@ module tb_ref_model
   // L2's memory decides which pending versions it holds: the test calls settle_line for every
   // line while the block is still in reset.
   function automatic void forget_in_flight();
+    run_atomic_checks(1'b1);
     for (int w = 0; w < WaveSlots; w++) begin
       load_q[w].delete();
       acq_q[w].delete();
@@ -2249,6 +2276,34 @@ module tb_ref_model
     end
   endfunction
 
+  // an earlier store or atomic of this L1 ahead of the atomic on one of its returned bytes is
+  // still pending
+  function automatic bit atomic_unsettled(load_t ld, rsp_t r);
+    for (int unsigned b = 0; b < LineBytes; b++) begin
+      longint k = key(ld.line, b);
+      int at;
+      if (!r.lanes[b/4]) continue;
+      at = pending_index(ld.line, b, ld.seq);
+      for (int i = first_pending[k]; i < at; i++) begin
+        if (history[k][i].kind == VER_LOCAL || is_atomic(history[k][i].kind)) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // held atomic checks whose earlier writes have settled, or every one of them
+  function automatic void run_atomic_checks(bit all);
+    atomic_check_t held[$];
+    foreach (atomic_checks[i]) begin
+      if (all || !atomic_unsettled(atomic_checks[i].ld, atomic_checks[i].r)) begin
+        check_atomic_data(atomic_checks[i].ld, atomic_checks[i].r);
+      end else begin
+        held.push_back(atomic_checks[i]);
+      end
+    end
+    atomic_checks = held;
+  endfunction
+
   function automatic void on_request(req_t r);
     bit bad = illegal(r);
     seq++;
@@ -2378,7 +2433,12 @@ module tb_ref_model
         fail($sformatf("load seq %0d wave %0d line %h returned an error", ld.seq, r.wave, ld.line));
       end
     end else if (ld.atomic) begin
-      check_atomic_data(ld, r);
+      if (atomic_unsettled(ld, r)) begin
+        atomic_checks.push_back('{ld: ld, r: r});
+        atomic_checks_held++;
+      end else begin
+        check_atomic_data(ld, r);
+      end
     end else begin
       check_line_age(ld, r.wave);
       check_load_data(ld, r);
@@ -2735,6 +2795,7 @@ module tb_ref_model
 
   // end of test: every lane operation applied exactly once, or lost to a failed write or a reset
   function automatic void check_lane_ops();
+    run_atomic_checks(1'b1);
     $display("lane operations: %0d issued, %0d applied, %0d failed or lost in reset; remote: %0d operations posted, %0d applied, %0d lane operations posted, %0d applied",
              atomic_lane_ops, lane_ops_applied, lane_ops_dead, remote_ops_issued,
              remote_ops_applied, remote_lane_ops_issued, remote_lane_ops_applied);
@@ -2781,6 +2842,7 @@ module tb_ref_model
       if (rsp_valid_i && rsp_ready_i) on_response(rsp_i);
       if (acq_cpl_valid_i && acq_cpl_ready_i) on_acq_done(acq_cpl_i);
       if (rel_cpl_valid_i && rel_cpl_ready_i) on_rel_done(rel_cpl_i);
+      if (atomic_checks.size() != 0) run_atomic_checks(1'b0);
       if ((req_valid_i && req_ready_i) || (rsp_valid_i && rsp_ready_i) ||
           (acq_cpl_valid_i && acq_cpl_ready_i) || (rel_cpl_valid_i && rel_cpl_ready_i) ||
           link_req_valid_i || link_rsp_valid_i || wr_valid_i) begin
