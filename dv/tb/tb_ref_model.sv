@@ -260,16 +260,19 @@ module tb_ref_model
   bit atomic_failed[longint];
   owner_t atomic_owner[link_tag_t];
 
-  // A returning atomic answered while an earlier store or atomic of its words has neither been
-  // performed nor failed is checked once every one of them has. Its old value must leave out a
-  // write that then fails, which the L1 cannot know when it answers in place.
+  // A returning atomic answered while earlier stores or atomics of its words were still pending
+  // is checked on the assumption that they will be performed, and held with their seqs. When one
+  // of them fails, it is checked again on the values without it, because its old value must
+  // leave out a failed write, which the L1 cannot know when it answers in place.
   typedef struct packed {
     load_t ld;
     rsp_t  r;
   } atomic_check_t;
 
   atomic_check_t atomic_checks[$];
+  bit atomic_check_ahead[longint][longint];
   int unsigned atomic_checks_held;
+  int unsigned atomic_rechecks;
   bit atomic_msg_claimed[longint];
   empty_atomic_q_t empty_atomics[line_addr_t];
   bit empty_claimed[longint];
@@ -419,6 +422,7 @@ module tb_ref_model
     ack_errors_seen = 0;
     atomic_errors_owed = 0;
     atomic_checks_held = 0;
+    atomic_rechecks = 0;
     early_open = 0;
     early_acks = 0;
     early_named = 0;
@@ -1783,6 +1787,7 @@ module tb_ref_model
         write_error_at[died[s]][s] = msg.acked_at;
       end
       replay_line(line, 1'b1);
+      recheck_atomics(line, died);
       flush_deferred();
       return;
     end
@@ -1799,6 +1804,7 @@ module tb_ref_model
       fail($sformatf("failed L2 write of line %h has no write tag to time its error by", line));
     end
     replay_line(line, 1'b1);
+    recheck_atomics(line, died);
   endfunction
 
   // the error acknowledgement reached the L1, which then invalidates the line and owes each
@@ -1821,7 +1827,8 @@ module tb_ref_model
   // L2's memory decides which pending versions it holds: the test calls settle_line for every
   // line while the block is still in reset.
   function automatic void forget_in_flight();
-    run_atomic_checks(1'b1);
+    atomic_checks.delete();
+    atomic_check_ahead.delete();
     for (int w = 0; w < WaveSlots; w++) begin
       load_q[w].delete();
       acq_q[w].delete();
@@ -2276,32 +2283,64 @@ module tb_ref_model
     end
   endfunction
 
-  // an earlier store or atomic of this L1 ahead of the atomic on one of its returned bytes is
-  // still pending
-  function automatic bit atomic_unsettled(load_t ld, rsp_t r);
+  // seqs of the stores and atomics of this L1 still pending ahead of the atomic on its returned
+  // bytes
+  function automatic void atomic_ahead(load_t ld, rsp_t r, ref bit ahead[longint]);
+    ahead.delete();
     for (int unsigned b = 0; b < LineBytes; b++) begin
       longint k = key(ld.line, b);
       int at;
       if (!r.lanes[b/4]) continue;
       at = pending_index(ld.line, b, ld.seq);
       for (int i = first_pending[k]; i < at; i++) begin
-        if (history[k][i].kind == VER_LOCAL || is_atomic(history[k][i].kind)) return 1;
+        if (history[k][i].kind == VER_LOCAL || is_atomic(history[k][i].kind)) begin
+          ahead[history[k][i].seq] = 1;
+        end
       end
     end
+  endfunction
+
+  function automatic bit atomic_pending(line_addr_t line, longint s);
+    for (int unsigned b = 0; b < LineBytes; b++) if (pending_index(line, b, s) >= 0) return 1;
     return 0;
   endfunction
 
-  // held atomic checks whose earlier writes have settled, or every one of them
-  function automatic void run_atomic_checks(bit all);
-    atomic_check_t held[$];
+  // Held atomics of the line behind a request that has just failed are checked again. One that
+  // failed in the same message is not, and keeps the old value it returned.
+  function automatic void recheck_atomics(line_addr_t line, logic [5:0] died[longint]);
+    atomic_check_t keep[$];
     foreach (atomic_checks[i]) begin
-      if (all || !atomic_unsettled(atomic_checks[i].ld, atomic_checks[i].r)) begin
-        check_atomic_data(atomic_checks[i].ld, atomic_checks[i].r);
+      atomic_check_t c = atomic_checks[i];
+      longint s = c.ld.seq;
+      bit hit = 0;
+      if (c.ld.line == line) foreach (died[d]) hit |= atomic_check_ahead[s].exists(d);
+      if (!hit || !atomic_pending(line, s)) begin
+        keep.push_back(c);
+        continue;
+      end
+      foreach (died[d]) atomic_check_ahead[s].delete(d);
+      atomic_rechecks++;
+      atomic_old[s] = '0;
+      replay_atomic(line, s);
+      check_atomic_data(c.ld, c.r);
+      keep.push_back(c);
+    end
+    atomic_checks = keep;
+  endfunction
+
+  // held atomics with nothing pending ahead of them any more
+  function automatic void drop_settled_checks();
+    atomic_check_t keep[$];
+    foreach (atomic_checks[i]) begin
+      bit ahead[longint];
+      atomic_ahead(atomic_checks[i].ld, atomic_checks[i].r, ahead);
+      if (ahead.num() != 0 && atomic_pending(atomic_checks[i].ld.line, atomic_checks[i].ld.seq)) begin
+        keep.push_back(atomic_checks[i]);
       end else begin
-        held.push_back(atomic_checks[i]);
+        atomic_check_ahead.delete(atomic_checks[i].ld.seq);
       end
     end
-    atomic_checks = held;
+    atomic_checks = keep;
   endfunction
 
   function automatic void on_request(req_t r);
@@ -2433,11 +2472,13 @@ module tb_ref_model
         fail($sformatf("load seq %0d wave %0d line %h returned an error", ld.seq, r.wave, ld.line));
       end
     end else if (ld.atomic) begin
-      if (atomic_unsettled(ld, r)) begin
+      bit ahead[longint];
+      atomic_ahead(ld, r, ahead);
+      check_atomic_data(ld, r);
+      if (ahead.num() != 0) begin
         atomic_checks.push_back('{ld: ld, r: r});
+        foreach (ahead[s]) atomic_check_ahead[ld.seq][s] = 1;
         atomic_checks_held++;
-      end else begin
-        check_atomic_data(ld, r);
       end
     end else begin
       check_line_age(ld, r.wave);
@@ -2795,7 +2836,6 @@ module tb_ref_model
 
   // end of test: every lane operation applied exactly once, or lost to a failed write or a reset
   function automatic void check_lane_ops();
-    run_atomic_checks(1'b1);
     $display("lane operations: %0d issued, %0d applied, %0d failed or lost in reset; remote: %0d operations posted, %0d applied, %0d lane operations posted, %0d applied",
              atomic_lane_ops, lane_ops_applied, lane_ops_dead, remote_ops_issued,
              remote_ops_applied, remote_lane_ops_issued, remote_lane_ops_applied);
@@ -2842,7 +2882,7 @@ module tb_ref_model
       if (rsp_valid_i && rsp_ready_i) on_response(rsp_i);
       if (acq_cpl_valid_i && acq_cpl_ready_i) on_acq_done(acq_cpl_i);
       if (rel_cpl_valid_i && rel_cpl_ready_i) on_rel_done(rel_cpl_i);
-      if (atomic_checks.size() != 0) run_atomic_checks(1'b0);
+      if (atomic_checks.size() != 0) drop_settled_checks();
       if ((req_valid_i && req_ready_i) || (rsp_valid_i && rsp_ready_i) ||
           (acq_cpl_valid_i && acq_cpl_ready_i) || (rel_cpl_valid_i && rel_cpl_ready_i) ||
           link_req_valid_i || link_rsp_valid_i || wr_valid_i) begin
