@@ -1,1 +1,1 @@
-WERR_TESTS := refuse_on_request write_error_remote_wg
+WERR_TESTS := refuse_on_request write_error_remote_wg write_inplace_error

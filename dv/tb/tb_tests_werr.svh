@@ -312,5 +312,284 @@ task automatic test_write_error_remote_wg();
   end
 endtask
 
+// In-place workgroup atomics against a write that the L2 fails late. In the store rounds a wave
+// that holds the line fresh sends the atomic while a store of another wave waits for its error
+// acknowledgement. In the atomic rounds the failing write is the write-through of an in-place
+// atomic, and a second wave's atomic on the same word follows it.
+typedef enum int unsigned {
+  INPLACE_STORE_RETURN,
+  INPLACE_STORE_SILENT,
+  INPLACE_ATOMIC_FIRST
+} inplace_e;
+
+localparam int unsigned InplaceAckLatency = 60;
+localparam int unsigned InplaceFillLatency = 2;
+localparam logic [31:0] InplaceStoreWord = 32'h1111_1111;
+localparam logic [31:0] InplaceFirstOperand = 32'h0001_0000;
+
+// port events of the watched line, in cycles of tb_top
+bit inplace_watch = 1'b0;
+bit inplace_armed;
+line_addr_t inplace_line;
+longint inplace_taken[$];
+rsp_t inplace_rsp[MaxWaves][$];
+bit inplace_rel_error[MaxWaves][$];
+int unsigned inplace_msgs[8];
+bit inplace_write_seen;
+link_tag_t inplace_tag;
+longint inplace_write_at;
+bit inplace_ack_seen;
+bit inplace_ack_error;
+longint inplace_ack_at;
+
+always @(posedge clk) begin
+  if (rst_n && inplace_watch) begin
+    if (req_valid && req_ready) inplace_taken.push_back(cycle);
+    if (rsp_valid && rsp_ready) inplace_rsp[rsp.wave].push_back(rsp);
+    if (rel_cpl_valid && rel_cpl_ready) inplace_rel_error[rel_cpl.wave].push_back(rel_cpl.error);
+    if (link_req_valid && link_req.line == inplace_line) begin
+      inplace_msgs[link_req.kind]++;
+      if (link_req.kind == LINK_WRITE && inplace_armed && !inplace_write_seen) begin
+        inplace_write_seen = 1'b1;
+        inplace_tag = link_req.tag;
+        inplace_write_at = cycle;
+      end
+    end
+    if (link_rsp_valid && link_rsp.kind == LINK_RSP_ACK && inplace_write_seen &&
+        !inplace_ack_seen && link_rsp.tag == inplace_tag) begin
+      inplace_ack_seen = 1'b1;
+      inplace_ack_error = link_rsp.error;
+      inplace_ack_at = cycle;
+    end
+  end
+end
+
+function automatic void inplace_watch_line(line_addr_t line);
+  inplace_line = line;
+  inplace_taken.delete();
+  for (int unsigned w = 0; w < MaxWaves; w++) begin
+    inplace_rsp[w].delete();
+    inplace_rel_error[w].delete();
+  end
+  inplace_msgs = '{default: 0};
+  inplace_armed = 1'b0;
+  inplace_write_seen = 1'b0;
+  inplace_ack_seen = 1'b0;
+  inplace_watch = 1'b1;
+endfunction
+
+// A request offered at the falling edge before cycle at - 1 ends is accepted at cycle at when
+// the front side is ready.
+task automatic inplace_offer_at(longint at);
+  @(negedge clk);
+  while (cycle < at - 1) @(negedge clk);
+endtask
+
+task automatic inplace_wait_taken(int unsigned count);
+  longint start = cycle;
+  while (inplace_taken.size() < count && cycle - start < 2000) @(negedge clk);
+endtask
+
+// The atomic is offered so that it can be accepted offset cycles from the acknowledgement. The
+// front side may hold it longer, and taken returns where it was accepted.
+task automatic inplace_round(inplace_e kind, int offset, output bit in_place, output int taken);
+  line_addr_t x = fresh_line();
+  int unsigned failing = kind == INPLACE_ATOMIC_FIRST ? 0 : 1;
+  int unsigned checked = kind == INPLACE_ATOMIC_FIRST ? 1 : 0;
+  bit ret = kind != INPLACE_STORE_SILENT;
+  string names[3] = '{"store, returning atomic", "store, no-return atomic", "atomic, atomic"};
+  string what = $sformatf("%s, atomic at %0d from the error acknowledgement", names[kind], offset);
+  int unsigned pushed = 0;
+  logic [31:0] start_value;
+  logic [31:0] expect_old;
+  logic [31:0] expect_final;
+  logic [31:0] held;
+  longint origin;
+  longint ack_plan;
+  longint atomic_at;
+  longint atomic_seq;
+  longint first_seq;
+  longint start;
+  line_data_t operand = '0;
+  req_t r;
+
+  wait_quiet();
+  touch(x);
+  start_value = u_ref.model_line(x)[31:0];
+  inplace_watch_line(x);
+  origin = cycle;
+
+  // fill of the line for wave 0
+  inplace_offer_at(origin + 4);
+  void'(send_load(0, x));
+  pushed++;
+
+  // the failing write: a store of wave 1, or the write-through of an atomic of wave 0
+  inplace_offer_at(origin + 31);
+  if (inplace_rsp[0].size() != 1 || regs_reads_to(x) != 1) begin
+    u_ref.fail($sformatf("%s: the fill of line %h was not back by cycle 31 of the round (%0d reads, %0d responses)",
+                         what, x, regs_reads_to(x), inplace_rsp[0].size()));
+  end
+  u_l2.fail_next_write(x, InplaceAckLatency);
+  inplace_armed = 1'b1;
+  first_seq = u_ref.seq + 1;
+  if (kind == INPLACE_ATOMIC_FIRST) begin
+    operand[31:0] = InplaceFirstOperand;
+    void'(send_atomic(failing, x, lane_bytes(32'h1), AMO_ADD, 1'b0, 1'b1, SCOPE_WG, operand));
+  end else begin
+    r = make_req(OP_STORE, failing, x, lane_bytes(32'h1), SCOPE_DEV);
+    r.data[31:0] = InplaceStoreWord;
+    void'(issue(r));
+  end
+  void'(send_release(failing));
+  pushed += 2;
+
+  // atomic placed against the acknowledgement that the L2 model will send
+  start = cycle;
+  while (!inplace_write_seen && cycle - start < 500) @(negedge clk);
+  if (!inplace_write_seen) begin
+    u_ref.fail($sformatf("%s: no write of line %h left on the link", what, x));
+    u_l2.clear_write_fault();
+    wait_quiet();
+    inplace_watch = 1'b0;
+    return;
+  end
+  ack_plan = inplace_write_at + InplaceAckLatency;
+  inplace_offer_at(ack_plan + offset);
+  if (cycle > ack_plan + offset - 1) begin
+    u_ref.fail($sformatf("%s: the write left at cycle %0d of the round, too late to place the atomic",
+                         what, inplace_write_at - origin));
+  end
+  atomic_seq = u_ref.seq + 1;
+  operand = '0;
+  operand[31:0] = 32'h1;
+  void'(send_atomic(checked, x, lane_bytes(32'h1), AMO_ADD, 1'b0, ret, SCOPE_WG, operand));
+  pushed++;
+  inplace_wait_taken(pushed);
+  atomic_at = inplace_taken[pushed-1];
+  if (u_ref.seq != atomic_seq || !u_ref.atomic_class.exists(atomic_seq)) begin
+    u_ref.fail($sformatf("%s: another request was accepted with the atomic", what));
+  end
+
+  // release of the atomic's wave, at the acknowledgement plus 7 unless the atomic is later
+  inplace_offer_at(ack_plan + 7 > atomic_at + 2 ? ack_plan + 7 : atomic_at + 2);
+  void'(send_release(checked));
+  pushed++;
+  wait_quiet();
+  start = cycle;
+  while (!u_l2.idle() && cycle - start < 2000) @(negedge clk);
+  wait_cycles(4);
+
+  // placement
+  if (!inplace_ack_seen || !inplace_ack_error || inplace_ack_at != ack_plan) begin
+    u_ref.fail($sformatf("%s: the write was acknowledged %s at cycle %0d of the round, planned with the error flag at %0d",
+                         what, inplace_ack_error ? "with the error flag" : "without error",
+                         inplace_ack_seen ? inplace_ack_at - origin : -1, ack_plan - origin));
+  end
+  taken = int'(atomic_at - ack_plan);
+  in_place = inplace_msgs[LINK_ATOMIC] == 0 && inplace_msgs[LINK_REDUCE] == 0;
+
+  // release flags: the failing wave is told, the atomic's wave is not
+  if (inplace_rel_error[failing].size() != 1 || !inplace_rel_error[failing][0]) begin
+    u_ref.fail($sformatf("%s: wave %0d's release after its failed write completed %s", what,
+                         failing, inplace_rel_error[failing].size() == 1 ? "without error" :
+                         "other than once"));
+  end
+  if (inplace_rel_error[checked].size() != 1 || inplace_rel_error[checked][0]) begin
+    u_ref.fail($sformatf("%s: wave %0d's release after the atomic completed %s", what, checked,
+                         inplace_rel_error[checked].size() == 1 ? "with the error flag" :
+                         "other than once"));
+  end
+
+  // expected values from the reference model, which must have left the failed write out
+  expect_old = u_ref.word_ahead(x, 0, atomic_seq);
+  expect_final = u_ref.model_line(x)[31:0];
+  if (expect_old !== start_value || expect_final !== start_value + 32'h1) begin
+    u_ref.fail($sformatf("%s: the reference model expects old value %h and final value %h, the L2 held %h before the round",
+                         what, expect_old, expect_final, start_value));
+  end
+  if (kind == INPLACE_ATOMIC_FIRST) begin
+    logic [31:0] first_old = u_ref.word_ahead(x, 0, first_seq);
+    if (inplace_rsp[failing].size() != 2 || inplace_rsp[failing][1].error ||
+        inplace_rsp[failing][1].data[31:0] !== first_old) begin
+      u_ref.fail($sformatf("%s: the failing atomic did not return its old value %h", what,
+                           first_old));
+    end
+  end
+  if (ret) begin
+    if (inplace_rsp[checked].size() == 0) begin
+      u_ref.fail($sformatf("%s: the atomic did not return", what));
+    end else begin
+      rsp_t got = inplace_rsp[checked][$];
+      if (got.error || got.lanes != 32'h1 || got.data[31:0] !== expect_old) begin
+        u_ref.fail($sformatf("%s: the atomic returned %h with error %0d, expected old value %h",
+                             what, got.data[31:0], got.error, expect_old));
+      end
+    end
+  end
+  held = u_l2.peek(x)[31:0];
+  if (held != expect_final) begin
+    u_ref.fail($sformatf("%s: the L2 ends with %h in word 0 of line %h, expected %h", what,
+                         held, x, expect_final));
+  end
+
+  // the no-return atomic is seen by a load after an acquire
+  if (kind == INPLACE_STORE_SILENT) begin
+    void'(send_acquire(checked));
+    void'(send_load(checked, x));
+    pushed += 2;
+    wait_quiet();
+    if (inplace_rsp[checked].size() < 2 || inplace_rsp[checked][$].data[31:0] !== expect_final) begin
+      u_ref.fail($sformatf("%s: a load after an acquire returned %h, expected %h", what,
+                           inplace_rsp[checked][$].data[31:0], expect_final));
+    end
+  end
+  inplace_watch = 1'b0;
+  $display("%s: accepted at %0d, %s, old value %s, L2 %h, expected %h and %h", what, taken,
+           in_place ? "in place" : "at the L2", ret && inplace_rsp[checked].size() != 0 ?
+           $sformatf("%h", inplace_rsp[checked][$].data[31:0]) : "none", held, expect_old,
+           expect_final);
+endtask
+
+// The brief's sequence first, then the returning atomic swept over offsets from the error
+// acknowledgement, then no-return atomics and atomics behind a failing atomic.
+task automatic test_write_inplace_error();
+  int sweep[$];
+  int silent[$] = '{-55, -30, -8, -3, 0, 3, 6};
+  int second[$] = '{-50, -30, -8, -3, -1, 0, 3, 6};
+  string accepted = "";
+  int unsigned rounds = 0;
+  int unsigned local_rounds = 0;
+  bit in_place;
+  int taken;
+
+  sweep.push_back(-55);
+  for (int offset = -56; offset < -8; offset += 4) sweep.push_back(offset);
+  for (int offset = -8; offset <= 8; offset++) sweep.push_back(offset);
+  u_l2.set_fixed_latency(InplaceFillLatency);
+
+  foreach (sweep[i]) begin
+    inplace_round(INPLACE_STORE_RETURN, sweep[i], in_place, taken);
+    accepted = {accepted, $sformatf(" %0d", taken)};
+    rounds++;
+    local_rounds += in_place;
+  end
+  foreach (silent[i]) begin
+    inplace_round(INPLACE_STORE_SILENT, silent[i], in_place, taken);
+    rounds++;
+    local_rounds += in_place;
+  end
+  foreach (second[i]) begin
+    inplace_round(INPLACE_ATOMIC_FIRST, second[i], in_place, taken);
+    rounds++;
+    local_rounds += in_place;
+  end
+  $display("returning atomics behind a failed store accepted at%s from the acknowledgement",
+           accepted);
+  $display("%0d rounds, %0d with the atomic performed in place, %0d returning atomics answered before an earlier write settled, %0d checked again after one failed",
+           rounds, local_rounds, u_ref.atomic_checks_held, u_ref.atomic_rechecks);
+endtask
+
 `TB_TEST("refuse_on_request", test_refuse_on_request())
 `TB_TEST("write_error_remote_wg", test_write_error_remote_wg())
+`TB_TEST("write_inplace_error", test_write_inplace_error())
