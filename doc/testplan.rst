@@ -953,7 +953,10 @@ acknowledgement waits, in its wave's order, until every earlier such message has
 Every failed message replays the pending atomics of its line, workgroup atomics included, on the
 values from before it, as the interface specification gives under Memory model. A failed write
 message that carries the result of an in-place atomic is matched against every copy that the
-atomic may have used, as a performed one is.
+atomic may have used, as a performed one is. A returning atomic that answers while earlier
+stores or atomics of its words are still pending is checked on the assumption that they will be
+performed, and it is checked again on the values without one of them that fails, because its
+old value must leave out a failed write.
 
 Both tests run on both builds and check each load, atomic return, release completion, link
 message and final line against the reference model, and each test adds the checks given below.
@@ -990,6 +993,24 @@ message and final line against the reference model, and each test adds the check
        releases, while a remote unit writes and reduces the same lines and the L2 fails 6% of the
        write messages. Writes must have failed in both parts, and in the random traffic at least
        one remote operation must reach the L2 while a workgroup atomic is pending.
+   * - ``write_inplace_error``
+     - 45 rounds, each on a fresh line that wave 0 fills first, in which the L2 acknowledges one
+       write with the error flag 60 cycles after its request and a workgroup add of 1 to word 0
+       is offered so that it can be accepted at a set distance from that acknowledgement. In 30
+       rounds a store of wave 1 to word 0, accepted in cycle 31 of the round, fails after its
+       device release in cycle 32, and a returning add of wave 0 follows, 55 cycles before the
+       acknowledgement first and then from 56 before to 8 after it, every cycle from 8 before
+       on included. Wave 0 releases 7 cycles after the acknowledgement, or 2 cycles after a
+       later add. In 7 rounds the add returns nothing, and an acquire and a load of wave 0
+       follow. In 8 rounds the failing write is the write-through of a returning in-place add
+       of wave 0, and the add of wave 1 follows from 50 cycles before to 6 cycles after the
+       acknowledgement. The fill must be back before the failing write is accepted, and the
+       acknowledgement must come at its planned cycle. The add must return the value from
+       before the failed write, and the L2 must end with that value plus one, both as the
+       reference model expects, and the model must agree with the word that the L2 held before
+       the round. The wave of the failed write must see the error flag on its release and the
+       other wave must not. The test prints the cycle at which each add was accepted, because
+       the front side may hold it.
 
 ``refuse_on_request`` passed at seeds 1 to 3 on both builds. Over these runs the L2 refused 61
 to 81 messages in their request cycle (42 to 46 writes and 23 to 38 reductions on the large
@@ -1007,9 +1028,28 @@ The write message that carried them was performed in cycle 14019 with byte 0 at 
 0x02 xor 0xa5 plus 0x61. Applied to the value from before the failed store (0xf8) the two give
 0x5d and then 0xbe, which the reference model expects. The design therefore applied atomics to
 the bytes of a store that failed, which the interface specification excludes under Memory model.
-At seed 2 on the large build the test failed in cycle 9942, where a returning atomic of wave 30
-on line ``0x100349`` returned 0xde5e83b0 for lane 9 against an expected old value of 0x5f5e1e2f.
-That run has not been worked through.
+The run stops at the acknowledgement in cycle 13978, where the model checks again a returning
+workgroup atomic of wave 18 on that line that had answered before it. Its old value for lane 4
+was 0xc19d7769 against an expected 0x0b368169 without the failed write. The write message of
+cycle 14019 is reported after it when the run continues past the first error. At seed 2 on the
+large build the run stops in cycle 9940, when stores of four waves to line ``0x100349`` fail.
+An in-place xor of wave 14, accepted in cycle 9893 behind them, had returned 0xc6a17c56 for lane
+6, whose low byte 0x56 is that of the last failed store, against an expected old value of
+0xbd98734d, which leaves the stores out.
+
+``write_inplace_error`` fails at seeds 1 to 3 on both builds and is listed in
+``dv/known_failing.txt`` for both. Every run stops at the error acknowledgement of the first
+round, in cycle 100, where the returning add of wave 0, accepted 55 cycles before it, had
+returned 0x11111111, the failed store's word, against an expected old value of 0x36c32f33. With
+the stop on the first error disabled at seed 1, every acknowledgement came at its planned cycle
+on both builds, and every add was accepted at the cycle for which it was offered, except the
+one offered 4 cycles after the acknowledgement, which the front side held until 5 cycles after.
+Every add accepted from 56 cycles before to 3 cycles after the acknowledgement ran in place on
+the failed bytes: 25 returning adds behind a failed store, 6 no-return adds and 7 adds behind a
+failed atomic. Their old values, the L2's final words and the loads after an acquire all
+included the failed write. The 7 adds accepted 5 or more cycles after it went to the L2 and
+passed their checks, and every release carried the error flag as specified. The model then
+also reports each write-through of a failing round as matching no request.
 
 Line age
 --------
