@@ -1061,7 +1061,10 @@ acknowledgement waits, in its wave's order, until every earlier such message has
 Every failed message replays the pending atomics of its line, workgroup atomics included, on the
 values from before it, as the interface specification gives under Memory model. A failed write
 message that carries the result of an in-place atomic is matched against every copy that the
-atomic may have used, as a performed one is.
+atomic may have used, as a performed one is. A returning atomic that answers while earlier
+stores or atomics of its words are still pending is checked on the assumption that they will be
+performed, and it is checked again on the values without one of them that fails, because its
+old value must leave out a failed write.
 
 Both tests run on both builds and check each load, atomic return, release completion, link
 message and final line against the reference model, and each test adds the checks given below.
@@ -1098,6 +1101,24 @@ message and final line against the reference model, and each test adds the check
        releases, while a remote unit writes and reduces the same lines and the L2 fails 6% of the
        write messages. Writes must have failed in both parts, and in the random traffic at least
        one remote operation must reach the L2 while a workgroup atomic is pending.
+   * - ``write_inplace_error``
+     - 45 rounds, each on a fresh line that wave 0 fills first, in which the L2 acknowledges one
+       write with the error flag 60 cycles after its request and a workgroup add of 1 to word 0
+       is offered so that it can be accepted at a set distance from that acknowledgement. In 30
+       rounds a store of wave 1 to word 0, accepted in cycle 31 of the round, fails after its
+       device release in cycle 32, and a returning add of wave 0 follows, 55 cycles before the
+       acknowledgement first and then from 56 before to 8 after it, every cycle from 8 before
+       on included. Wave 0 releases 7 cycles after the acknowledgement, or 2 cycles after a
+       later add. In 7 rounds the add returns nothing, and an acquire and a load of wave 0
+       follow. In 8 rounds the failing write is the write-through of a returning in-place add
+       of wave 0, and the add of wave 1 follows from 50 cycles before to 6 cycles after the
+       acknowledgement. The fill must be back before the failing write is accepted, and the
+       acknowledgement must come at its planned cycle. The add must return the value from
+       before the failed write, and the L2 must end with that value plus one, both as the
+       reference model expects, and the model must agree with the word that the L2 held before
+       the round. The wave of the failed write must see the error flag on its release and the
+       other wave must not. The test prints the cycle at which each add was accepted, because
+       the front side may hold it.
 
 ``refuse_on_request`` passed at seeds 1 to 3 on both builds. Over these runs the L2 refused 61
 to 81 messages in their request cycle (42 to 46 writes and 23 to 38 reductions on the large
@@ -1117,6 +1138,14 @@ message of its own to the L2, and a returning one must see the write's bytes, or
 before a refused write. Operands are random, because the reference model takes an atomic that
 leaves its words unchanged behind a refused write for one carried in that write. It passed at
 seeds 1 to 3 on both builds and fails on the design before RR-16 in its first round.
+
+On the design before RR-16, ``write_inplace_error`` failed at seeds 1 to 3 on both builds. Every
+run stopped at the error acknowledgement of the first round, in cycle 100, where the returning add
+of wave 0, accepted 55 cycles before it, had returned 0x11111111, the failed store's word, against
+an expected old value of 0x36c32f33. With the stop on the first error disabled, every add accepted
+from 56 cycles before to 3 cycles after the acknowledgement had run in place on the failed bytes.
+The add offered 4 cycles after the acknowledgement is held by the front side until 5 cycles after,
+so that offset is not placed.
 
 Line age
 --------
