@@ -9,6 +9,7 @@ dv/macros/fakeregfile_128x64.sv
 // testbench
 +incdir+dv/tb
 // dv/tb files go here, packages first
+dv/tb/tb_waivers.vlt
 dv/tb/tb_l2_model.sv
 dv/tb/tb_coalescer.sv
 dv/tb/tb_ref_model.sv

@@ -459,6 +459,7 @@ module tb_ref_model
   end
 
   function automatic void fail(string msg);
+    /* verilator no_inline_task */
     fail_count++;
     if (!failed_reported) begin
       failed_reported = 1;
@@ -477,6 +478,7 @@ module tb_ref_model
 
   // a line enters the model with the value L2 holds before this L1 touches it
   function automatic void init_line(line_addr_t line, line_data_t data);
+    /* verilator no_inline_task */
     version_t v;
     if (line_known.exists(line)) return;
     line_known[line] = 1;
@@ -494,6 +496,7 @@ module tb_ref_model
 
   // atomic masks are whole words, and whole aligned word pairs at 64 bits
   function automatic bit amo_mask_ok(byte_mask_t mask, logic wide);
+    /* verilator no_inline_task */
     for (int unsigned k = 0; k < LineWords; k++) begin
       if (mask[4*k+:4] != 4'h0 && mask[4*k+:4] != 4'hf) return 0;
     end
@@ -514,6 +517,7 @@ module tb_ref_model
   // one element of an atomic, computed independently of the L2 model
   function automatic logic [63:0] amo_apply(amo_e amo, logic wide, logic [63:0] old,
                                             logic [63:0] operand);
+    /* verilator no_inline_task */
     logic [63:0] a;
     logic [63:0] b;
     logic signed_less;
@@ -540,6 +544,7 @@ module tb_ref_model
   endfunction
 
   function automatic int unsigned outstanding();
+    /* verilator no_inline_task */
     int unsigned n = 0;
     for (int w = 0; w < WaveSlots; w++) begin
       n += load_q[w].size() + acq_q[w].size() + rel_q[w].size() + rel_deferred[w].size();
@@ -548,6 +553,7 @@ module tb_ref_model
   endfunction
 
   function automatic void dump();
+    /* verilator no_inline_task */
     for (int w = 0; w < WaveSlots; w++) begin
       if (load_q[w].size() != 0) begin
         $display("  wave %0d: %0d loads, oldest seq %0d line %h accepted at %0d", w,
@@ -572,6 +578,7 @@ module tb_ref_model
 
   // newest value of a byte in coherence order
   function automatic logic [7:0] newest(line_addr_t line, int unsigned b);
+    /* verilator no_inline_task */
     longint k = key(line, b);
     for (int i = history[k].size() - 1; i > 0; i--) begin
       if (history[k][i].kind != VER_DEAD) return history[k][i].value;
@@ -587,6 +594,7 @@ module tb_ref_model
 
   // end of test: every store performed and L2 equal to the model
   function automatic void check_final_line(line_addr_t line, line_data_t l2_data);
+    /* verilator no_inline_task */
     for (int unsigned b = 0; b < LineBytes; b++) begin
       longint k = key(line, b);
       if (first_pending[k] != history[k].size()) begin
@@ -617,6 +625,7 @@ module tb_ref_model
 
   // accepted store: a new local version of every enabled byte
   function automatic void accept_store(req_t r);
+    /* verilator no_inline_task */
     int n = 0;
     if (!line_known.exists(r.line)) begin
       fail($sformatf("store to line %h that the testbench never initialised", r.line));
@@ -648,6 +657,7 @@ module tb_ref_model
   // The L1 orders the atomic against every earlier request to its line. A device atomic is
   // replayed when a remote operation or a failed write lands ahead of it at L2.
   function automatic void accept_atomic(req_t r);
+    /* verilator no_inline_task */
     int unsigned size = r.amo_wide ? 8 : 4;
     line_data_t old;
     int n = 0;
@@ -688,6 +698,7 @@ module tb_ref_model
   endfunction
 
   function automatic void performed(longint store_seq);
+    /* verilator no_inline_task */
     store_t s;
     if (!stores.exists(store_seq)) return;
     s = stores[store_seq];
@@ -703,6 +714,7 @@ module tb_ref_model
 
   // an open early error acknowledgement on the line whose message may carry this version
   function automatic bit early_may_carry(line_addr_t line, version_t v);
+    /* verilator no_inline_task */
     if (early_open == 0 || !write_order.exists(line) || v.t_l2 >= 0) return 0;
     if (v.kind != VER_LOCAL && !is_atomic(v.kind)) return 0;
     foreach (write_order[line][i]) begin
@@ -714,6 +726,7 @@ module tb_ref_model
 
   // every pending version of request s is one that an open early error acknowledgement may carry
   function automatic bit early_may_fail(longint s);
+    /* verilator no_inline_task */
     line_addr_t line;
     bit found = 0;
     if (early_open == 0 || !store_line.exists(s)) return 0;
@@ -731,6 +744,7 @@ module tb_ref_model
 
   // a release passed store s on an early acknowledgement that did not carry it after all
   function automatic void excused_settled(longint s, string how);
+    /* verilator no_inline_task */
     if (!excused.exists(s)) return;
     fail($sformatf(
          "a release completed at cycle %0d before store seq %0d reached L2, which %s later",
@@ -743,6 +757,7 @@ module tb_ref_model
 
   // any early error acknowledgement taken at or before cycle t and not yet named
   function automatic bit early_open_by(longint t);
+    /* verilator no_inline_task */
     if (early_open == 0) return 0;
     foreach (write_order[line]) begin
       foreach (write_order[line][i]) begin
@@ -760,6 +775,7 @@ module tb_ref_model
   // its opcode and width, an ATOMIC one returning atomic. Each ends where a request of another
   // class closed its entry.
   function automatic bit fits_message(version_t v, write_msg_t m);
+    /* verilator no_inline_task */
     amo_class_t c;
     if (m.kind == LINK_WRITE) return v.kind == VER_LOCAL || v.kind == VER_ATOMIC_WG;
     if (!is_atomic(v.kind) || !atomic_class.exists(v.seq)) return 0;
@@ -778,6 +794,7 @@ module tb_ref_model
 
   // value L2 holds for a byte: the newest performed version that did not fail
   function automatic logic [7:0] l2_value(longint k);
+    /* verilator no_inline_task */
     for (int i = int'(first_pending[k]) - 1; i > 0; i--) begin
       if (history[k][i].kind != VER_DEAD) return history[k][i].value;
     end
@@ -785,6 +802,7 @@ module tb_ref_model
   endfunction
 
   function automatic logic [7:0] value_before(longint k, int index);
+    /* verilator no_inline_task */
     for (int i = index - 1; i > 0; i--) begin
       if (history[k][i].kind != VER_DEAD) return history[k][i].value;
     end
@@ -799,6 +817,7 @@ module tb_ref_model
   endfunction
 
   function automatic int pending_index(line_addr_t line, int unsigned b, longint s);
+    /* verilator no_inline_task */
     longint k = key(line, b);
     for (int i = first_pending[k]; i < history[k].size(); i++) begin
       if (history[k][i].seq == s && is_atomic(history[k][i].kind)) return i;
@@ -807,6 +826,7 @@ module tb_ref_model
   endfunction
 
   function automatic bit pending_atomic(line_addr_t line, int unsigned b);
+    /* verilator no_inline_task */
     longint k = key(line, b);
     for (int i = first_pending[k]; i < history[k].size(); i++) begin
       if (is_atomic(history[k][i].kind)) return 1;
@@ -816,6 +836,7 @@ module tb_ref_model
 
   // the value of a word just ahead of request s in its history, failed versions left out
   function automatic logic [31:0] word_ahead(line_addr_t line, int unsigned word, longint s);
+    /* verilator no_inline_task */
     logic [31:0] value = 'x;
     if (!line_known.exists(line)) return value;
     for (int unsigned t = 0; t < 4; t++) begin
@@ -835,6 +856,7 @@ module tb_ref_model
   // value of a byte just ahead of history index `index` on a copy that holds the remote
   // operations up to L2 cycle `limit`
   function automatic logic [7:0] copy_before(longint k, int index, longint limit);
+    /* verilator no_inline_task */
     for (int i = index - 1; i > 0; i--) begin
       if (history[k][i].kind == VER_DEAD) continue;
       if (history[k][i].kind == VER_REMOTE && history[k][i].t_l2 > limit) continue;
@@ -846,6 +868,7 @@ module tb_ref_model
   // Recompute one pending atomic on the values ahead of it, in L2 order for one that L2 performs
   // and on its copy for one performed in place, and the old value a returning one must see.
   function automatic void replay_atomic(line_addr_t line, longint s);
+    /* verilator no_inline_task */
     amo_class_t c = atomic_class[s];
     int unsigned size = c.wide ? 8 : 4;
     line_data_t operands = atomic_operands[s];
@@ -884,6 +907,7 @@ module tb_ref_model
   // are replayed too after any failed message, because a later atomic is applied to the value
   // from before the failed one, whether it runs in place or at L2.
   function automatic void replay_line(line_addr_t line, bit with_workgroup);
+    /* verilator no_inline_task */
     longint order[$];
     bit listed[longint];
     for (int unsigned b = 0; b < LineBytes; b++) begin
@@ -907,6 +931,7 @@ module tb_ref_model
   // out a remote operation on the atomic's bytes that no write of this block covers and that no
   // other limit leaves out first.
   function automatic void wg_limits(line_addr_t line, longint s, ref longint limits[$]);
+    /* verilator no_inline_task */
     longint t_a = acq_bound(wg_acq.exists(s) ? wg_acq[s] : -1);
     longint remotes[$];
     longint firsts[$];
@@ -940,6 +965,7 @@ module tb_ref_model
 
   // the open workgroup atomics of a line up to seq bound that can take more than one value
   function automatic void find_open(line_addr_t line, longint bound);
+    /* verilator no_inline_task */
     bit listed[longint];
     open_seq.delete();
     open_limits.delete();
@@ -976,6 +1002,7 @@ module tb_ref_model
   // Choice c of the open atomics, as a mixed-radix number with the first limit (NoLimit) of each
   // as digit zero, so choice 0 is what the model assumes when nothing is open.
   function automatic void apply_choice(line_addr_t line, int unsigned c);
+    /* verilator no_inline_task */
     foreach (open_seq[j]) begin
       int unsigned n = open_limits[open_seq[j]].size();
       wg_limit[open_seq[j]] = open_limits[open_seq[j]][c%n];
@@ -985,6 +1012,7 @@ module tb_ref_model
   endfunction
 
   function automatic longint choice_limit(longint s, int unsigned c);
+    /* verilator no_inline_task */
     foreach (open_seq[j]) begin
       int unsigned n = open_limits[open_seq[j]].size();
       if (open_seq[j] == s) return open_limits[s][c%n];
@@ -1007,6 +1035,7 @@ module tb_ref_model
   // An atomic whose copy turned out to be the one of this limit. NoLimit becomes the present
   // cycle, because a copy that held every remote operation so far holds none that comes later.
   function automatic void fix_limit(longint s, longint limit);
+    /* verilator no_inline_task */
     if (limit == NoLimit) begin
       wg_remote_taken++;
       wg_limit[s] = cycle;
@@ -1019,6 +1048,7 @@ module tb_ref_model
   // a remote unit posts an operation; L2 applies them in this order
   function automatic void remote_posted(bit reduce, line_addr_t line, byte_mask_t mask,
                                         line_data_t data, amo_e amo, logic wide);
+    /* verilator no_inline_task */
     remote_expect.push_back('{reduce: reduce, line: line, mask: mask, data: data, amo: amo,
                               wide: wide});
     remote_ops_issued++;
@@ -1033,6 +1063,7 @@ module tb_ref_model
   // A remote operation applied by L2 takes its place after every performed version and ahead of
   // the pending ones, whose atomics are then replayed on it.
   function automatic void l2_remote(line_addr_t line, byte_mask_t mask, line_data_t data);
+    /* verilator no_inline_task */
     bit met_workgroup = 0;
     remote_op_t op;
     line_data_t expected;
@@ -1128,6 +1159,7 @@ module tb_ref_model
   // line with an empty mask and its opcode and width. A workgroup one may have run in place
   // instead, and the model then cannot tell which request the message carries.
   function automatic bit claim_empty_atomic(line_addr_t line, write_msg_t msg, output owner_t owner);
+    /* verilator no_inline_task */
     int found = -1;
     owner = '0;
     if (!empty_atomics.exists(line)) begin
@@ -1181,6 +1213,7 @@ module tb_ref_model
   function automatic bit taken_by_write(line_addr_t line, int unsigned size, int unsigned e,
                                         write_msg_t msg, logic [63:0] result,
                                         output owner_t owner);
+    /* verilator no_inline_task */
     longint k0 = key(line, size * e);
     longint found[$];
     owner = '0;
@@ -1220,6 +1253,7 @@ module tb_ref_model
   // line's pending operations of its class, and every byte of the element must agree on the run.
   function automatic void l2_atomic_write(line_addr_t line, byte_mask_t mask, line_data_t data,
                                           write_msg_t msg);
+    /* verilator no_inline_task */
     int unsigned size = msg.wide ? 8 : 4;
     owner_t owner;
     bit owned = 0;
@@ -1337,6 +1371,7 @@ module tb_ref_model
   // last pending version of a byte that a write message can carry with this value
   function automatic int write_match(line_addr_t line, int unsigned b, logic [7:0] value,
                                      write_msg_t msg, bit have_msg, longint cut);
+    /* verilator no_inline_task */
     longint k = key(line, b);
     int unsigned fp = first_pending[k];
     bit with_atomics = 0;
@@ -1364,6 +1399,7 @@ module tb_ref_model
   // write ahead of it on that byte, although it reaches L2 in the reduction or atomic behind.
   function automatic longint write_cut(line_addr_t line, byte_mask_t mask, line_data_t data,
                                        write_msg_t msg, bit have_msg);
+    /* verilator no_inline_task */
     longint cut = have_msg ? msg.bound + 1 : 64'h7fff_ffff_ffff_ffff;
     bit changed = 1;
     while (changed) begin
@@ -1389,6 +1425,7 @@ module tb_ref_model
   // matches them
   function automatic bit write_fits(line_addr_t line, byte_mask_t mask, line_data_t data,
                                     write_msg_t msg);
+    /* verilator no_inline_task */
     longint cut = write_cut(line, mask, data, msg, 1'b1);
     for (int unsigned b = 0; b < LineBytes; b++) begin
       longint k = key(line, b);
@@ -1407,6 +1444,7 @@ module tb_ref_model
   // values of every choice that matches, because its response may show any of them.
   function automatic void resolve_write(line_addr_t line, byte_mask_t mask, line_data_t data,
                                         write_msg_t msg, ref longint resolved[$]);
+    /* verilator no_inline_task */
     int fit = -1;
     line_data_t olds[longint][$];
     resolved.delete();
@@ -1438,6 +1476,7 @@ module tb_ref_model
 
   // An atomic that the write did not carry is open again. One that it carried keeps its limit.
   function automatic void settle_write(line_addr_t line, longint resolved[$]);
+    /* verilator no_inline_task */
     bit reopened = 0;
     foreach (resolved[j]) begin
       longint s = resolved[j];
@@ -1458,6 +1497,7 @@ module tb_ref_model
 
   // the word of a byte, version by version, with the operands of its atomics
   function automatic void dump_word(line_addr_t line, int unsigned b);
+    /* verilator no_inline_task */
     int unsigned w0 = b & ~32'd3;
     longint k0 = key(line, w0);
     for (int i = 0; i < history[k0].size(); i++) begin
@@ -1482,6 +1522,7 @@ module tb_ref_model
   // a write performed by L2
   function automatic void l2_write(line_addr_t line, byte_mask_t mask, line_data_t data,
                                    bit remote);
+    /* verilator no_inline_task */
     write_msg_t msg;
     bit have_msg = 0;
     link_tag_t tag;
@@ -1573,6 +1614,7 @@ module tb_ref_model
   // one pending version that L2 never performed
   function automatic void kill_version(longint k, int index, int unsigned b,
                                        ref logic [5:0] died[longint]);
+    /* verilator no_inline_task */
     version_t v = history[k][index];
     if (!naming_early) excused_settled(v.seq, "failed in another message");
     count_lane(v, b, 1);
@@ -1588,6 +1630,7 @@ module tb_ref_model
   function automatic bit take_back_from_write(line_addr_t line, int unsigned size, int unsigned e,
                                               write_msg_t msg, logic [63:0] sent,
                                               ref logic [5:0] died[longint]);
+    /* verilator no_inline_task */
     longint k0 = key(line, size * e);
     int at = int'(first_pending[k0]) - 1;
     version_t v;
@@ -1623,6 +1666,7 @@ module tb_ref_model
   // operand the message carried.
   function automatic void atomic_msg_failed(line_addr_t line, byte_mask_t mask, line_data_t data,
                                             write_msg_t msg, ref logic [5:0] died[longint]);
+    /* verilator no_inline_task */
     int unsigned size = msg.wide ? 8 : 4;
     owner_t owner;
     if (msg.kind == LINK_ATOMIC && mask == '0) begin
@@ -1678,6 +1722,7 @@ module tb_ref_model
   // the prefix of the line's pending requests that a failed write message carried
   function automatic longint failed_write_cut(line_addr_t line, byte_mask_t mask, line_data_t data,
                                               write_msg_t msg);
+    /* verilator no_inline_task */
     longint cut = msg.bound + 1;
     bit changed = 1;
     while (changed) begin
@@ -1707,6 +1752,7 @@ module tb_ref_model
   // a write that L2 acknowledged with an error, or an atomic it answered with a data error: the
   // pending versions it carried die
   function automatic void l2_write_failed(line_addr_t line, byte_mask_t mask, line_data_t data);
+    /* verilator no_inline_task */
     write_msg_t msg;
     bit have_msg = 0;
     link_tag_t tag;
@@ -1810,6 +1856,7 @@ module tb_ref_model
   // the error acknowledgement reached the L1, which then invalidates the line and owes each
   // wave of the write an error on a release
   function automatic void failed_write_acked(link_tag_t tag);
+    /* verilator no_inline_task */
     if (!failed_on_tag.exists(tag)) return;
     foreach (failed_on_tag[tag][i]) begin
       longint s = failed_on_tag[tag][i];
@@ -1827,6 +1874,7 @@ module tb_ref_model
   // L2's memory decides which pending versions it holds: the test calls settle_line for every
   // line while the block is still in reset.
   function automatic void forget_in_flight();
+    /* verilator no_inline_task */
     atomic_checks.delete();
     atomic_check_ahead.delete();
     for (int w = 0; w < WaveSlots; w++) begin
@@ -1878,6 +1926,7 @@ module tb_ref_model
   endfunction
 
   function automatic void settle_line(line_addr_t line, line_data_t l2_data);
+    /* verilator no_inline_task */
     if (!line_known.exists(line)) return;
     for (int unsigned b = 0; b < LineBytes; b++) begin
       longint k = key(line, b);
@@ -1908,6 +1957,7 @@ module tb_ref_model
   endfunction
 
   function automatic void wait_ack(longint store_seq, logic [5:0] wave, link_tag_t tag);
+    /* verilator no_inline_task */
     if (store_unacked.exists(store_seq) && store_unacked[store_seq].exists(tag)) return;
     store_unacked[store_seq][tag] = 1;
     store_wave[store_seq] = wave;
@@ -1915,6 +1965,7 @@ module tb_ref_model
   endfunction
 
   function automatic void write_acked(link_tag_t tag, bit error);
+    /* verilator no_inline_task */
     if (error) ack_errors_seen = 1;
     if (!tag_stores.exists(tag)) return;
     foreach (tag_stores[tag][i]) begin
@@ -1932,6 +1983,7 @@ module tb_ref_model
   // every store of the wave accepted before seq performed and, unless an acknowledgement
   // error made the tag bookkeeping unreliable, acknowledged
   function automatic bit writes_acked_before(logic [5:0] wave, longint rel_seq);
+    /* verilator no_inline_task */
     foreach (unperformed[wave][s]) begin
       if (s >= rel_seq) break;
       if (!early_may_fail(s)) return 0;
@@ -1946,6 +1998,7 @@ module tb_ref_model
 
   // DR-5: a SYS_REL message leaves only after the acknowledgements of its wave's earlier writes
   function automatic void on_sys_rel_msg();
+    /* verilator no_inline_task */
     int pick = -1;
     foreach (sys_rel_wait[i]) begin
       if (writes_acked_before(sys_rel_wait[i].wave, sys_rel_wait[i].seq)) begin
@@ -1968,6 +2021,7 @@ module tb_ref_model
   endfunction
 
   function automatic void reset_sys_rel_check();
+    /* verilator no_inline_task */
     sys_rel_wait.delete();
     line_write_tags.delete();
     store_unacked.delete();
@@ -1978,6 +2032,7 @@ module tb_ref_model
   // acquire bound: the acquire has taken effect once its completion is offered, and at the
   // latest AcqLatency cycles after its handshake
   function automatic longint acq_bound(longint acq_seq);
+    /* verilator no_inline_task */
     longint bound;
     if (acq_seq < 0) return reset_cycle;
     bound = acq_accept[acq_seq] + AcqLatency;
@@ -1991,6 +2046,7 @@ module tb_ref_model
   // pipe, so its MSHR was allocated by a legal load of the line after the first load of the
   // previous read, accepted before this cycle.
   function automatic void age_read_sent(line_addr_t line, link_tag_t tag);
+    /* verilator no_inline_task */
     age_read_t read;
     longint after = age_first.exists(line) ? age_first[line] : -1;
     read = '{line: line, tag: tag, t_sent: cycle, first: -1, last: -1, done: 0, good: 0};
@@ -2016,6 +2072,7 @@ module tb_ref_model
   endfunction
 
   function automatic void age_fill_done(link_tag_t tag, bit error);
+    /* verilator no_inline_task */
     if (!age_read_of_tag.exists(tag)) return;
     age_reads[age_read_of_tag[tag]].done = 1;
     age_reads[age_read_of_tag[tag]].good = !error;
@@ -2023,6 +2080,7 @@ module tb_ref_model
   endfunction
 
   function automatic int age_acq_after(longint s);
+    /* verilator no_inline_task */
     int low = 0;
     int high = age_acqs.size();
     while (low < high) begin
@@ -2034,6 +2092,7 @@ module tb_ref_model
   endfunction
 
   function automatic int age_read_sent_after(longint t);
+    /* verilator no_inline_task */
     int low = 0;
     int high = age_reads.size();
     while (low < high) begin
@@ -2049,6 +2108,7 @@ module tb_ref_model
   // the read is an allocation since the last advance. Each further acquire counted needs a read
   // whose loads all lie between the acquire counted before and it.
   function automatic longint age_advances(longint from, longint upto, longint limit);
+    /* verilator no_inline_task */
     longint count = 0;
     longint bound = from;
     while (count < limit) begin
@@ -2073,6 +2133,7 @@ module tb_ref_model
   // at or before the load, after the wave's last acquire and fewer than RetireAge advances
   // before the load. A system-scope load is answered by its own read only.
   function automatic bit age_answers(load_t ld, age_read_t read, output string why);
+    /* verilator no_inline_task */
     longint at = read.last < ld.seq ? read.last : ld.seq;
     longint advances;
     why = "";
@@ -2099,6 +2160,7 @@ module tb_ref_model
   // The newest read of the line that can answer the load must exist. An older filled read that
   // could not is counted, so that a test can tell the check turned down a copy.
   function automatic void check_line_age(load_t ld, logic [5:0] wave);
+    /* verilator no_inline_task */
     int count = age_line_reads.exists(ld.line) ? age_line_reads[ld.line].size() : 0;
     string seen = "";
     bit answered = 0;
@@ -2140,6 +2202,7 @@ module tb_ref_model
 
   // values that a byte of a load may return under the present history
   function automatic void load_values(load_t ld, int unsigned b, longint t_a);
+    /* verilator no_inline_task */
     longint k = key(ld.line, b);
     int lower = 0;
     for (int i = 0; i < history[k].size(); i++) begin
@@ -2163,6 +2226,7 @@ module tb_ref_model
   endfunction
 
   function automatic void collect_load_values(load_t ld, rsp_t r, longint t_a);
+    /* verilator no_inline_task */
     for (int unsigned lane = 0; lane < LineWords; lane++) begin
       if (!r.lanes[lane]) continue;
       for (int unsigned b = 4 * lane; b < 4 * lane + 4; b++) load_values(ld, b, t_a);
@@ -2172,6 +2236,7 @@ module tb_ref_model
   // A load byte may return any version from the newest that it must see on. While workgroup
   // atomics of the line are open, every value that a choice of their copies gives is allowed.
   function automatic void check_load_data(load_t ld, rsp_t r);
+    /* verilator no_inline_task */
     longint t_a;
     t_a = ld.system ? ld.t_acc : acq_bound(ld.acq_seq);
     for (int unsigned b = 0; b < LineBytes; b++) load_allowed[b] = '0;
@@ -2220,6 +2285,7 @@ module tb_ref_model
   endfunction
 
   function automatic bit lanes_equal(line_data_t old, rsp_t r);
+    /* verilator no_inline_task */
     for (int unsigned lane = 0; lane < LineWords; lane++) begin
       if (r.lanes[lane] && r.data[32*lane+:32] != old[32*lane+:32]) return 0;
     end
@@ -2229,6 +2295,7 @@ module tb_ref_model
   // A returning atomic gets exactly the value its operation was performed on. One performed in
   // place gets its copy, and the first of them that the response shows fixes its limit.
   function automatic void check_atomic_data(load_t ld, rsp_t r);
+    /* verilator no_inline_task */
     line_data_t old;
     int match = -1;
     bit agree = 1;
@@ -2286,6 +2353,7 @@ module tb_ref_model
   // seqs of the stores and atomics of this L1 still pending ahead of the atomic on its returned
   // bytes
   function automatic void atomic_ahead(load_t ld, rsp_t r, ref bit ahead[longint]);
+    /* verilator no_inline_task */
     ahead.delete();
     for (int unsigned b = 0; b < LineBytes; b++) begin
       longint k = key(ld.line, b);
@@ -2308,6 +2376,7 @@ module tb_ref_model
   // Held atomics of the line behind a request that has just failed are checked again. One that
   // failed in the same message is not, and keeps the old value it returned.
   function automatic void recheck_atomics(line_addr_t line, logic [5:0] died[longint]);
+    /* verilator no_inline_task */
     atomic_check_t keep[$];
     foreach (atomic_checks[i]) begin
       atomic_check_t c = atomic_checks[i];
@@ -2330,6 +2399,7 @@ module tb_ref_model
 
   // held atomics with nothing pending ahead of them any more
   function automatic void drop_settled_checks();
+    /* verilator no_inline_task */
     atomic_check_t keep[$];
     foreach (atomic_checks[i]) begin
       bit ahead[longint];
@@ -2344,6 +2414,7 @@ module tb_ref_model
   endfunction
 
   function automatic void on_request(req_t r);
+    /* verilator no_inline_task */
     bit bad = illegal(r);
     seq++;
     if (returns_data(r) || (bad && r.op == OP_LOAD)) begin
@@ -2394,6 +2465,7 @@ module tb_ref_model
   // A device or system atomic goes to L2 and returns only after L2 answered its message. A
   // workgroup one that returns unclaimed ran in place.
   function automatic void empty_atomic_returned(load_t ld);
+    /* verilator no_inline_task */
     if (empty_claimed.exists(ld.seq)) begin
       empty_claimed.delete(ld.seq);
       return;
@@ -2414,6 +2486,7 @@ module tb_ref_model
   endfunction
 
   function automatic void on_response(rsp_t r);
+    /* verilator no_inline_task */
     load_t ld;
     load_responses++;
     if (load_q[r.wave].size() == 0) begin
@@ -2487,6 +2560,7 @@ module tb_ref_model
   endfunction
 
   function automatic void on_acq_offer(cpl_t c);
+    /* verilator no_inline_task */
     sync_t  a;
     longint latency;
     if (acq_q[c.wave].size() == 0) begin
@@ -2506,6 +2580,7 @@ module tb_ref_model
   endfunction
 
   function automatic void on_acq_done(cpl_t c);
+    /* verilator no_inline_task */
     sync_t a;
     if (acq_q[c.wave].size() == 0) return;
     a = acq_q[c.wave].pop_front();
@@ -2523,6 +2598,7 @@ module tb_ref_model
   endfunction
 
   function automatic void on_rel_offer(cpl_t c);
+    /* verilator no_inline_task */
     sync_t rl;
     if (rel_q[c.wave].size() == 0) begin
       fail($sformatf("release completion for wave %0d with none outstanding", c.wave));
@@ -2579,6 +2655,7 @@ module tb_ref_model
   // least WriteErrorEarliest cycles after it. A release accepted after the write has waited for
   // its acknowledgement, so it reports it unless an earlier release did.
   function automatic void rel_account(logic [5:0] wave, rel_event_t ev);
+    /* verilator no_inline_task */
     longint due[$];
     longint may[$];
     foreach (write_error_at[wave][s]) begin
@@ -2609,6 +2686,7 @@ module tb_ref_model
 
   // deferred releases whose early acknowledgements have all been named, in each wave's order
   function automatic void flush_deferred();
+    /* verilator no_inline_task */
     for (int w = 0; w < WaveSlots; w++) begin
       while (rel_deferred[w].size() != 0 && !early_open_by(rel_deferred[w][0].offered)) begin
         rel_account(6'(w), rel_deferred[w].pop_front());
@@ -2617,6 +2695,7 @@ module tb_ref_model
   endfunction
 
   function automatic void on_rel_done(cpl_t c);
+    /* verilator no_inline_task */
     sync_t rl;
     rel_event_t ev;
     if (rel_q[c.wave].size() == 0) return;
@@ -2642,6 +2721,7 @@ module tb_ref_model
   // atomic is owed the error whether or not L2 performed it. One that L2 performed keeps its
   // result in L2, and loads may return it.
   function automatic void assembly_done(bit cut);
+    /* verilator no_inline_task */
     bit error = cut || assembly_error;
     link_tag_t tag = assembly_tag;
     assembly_active = 0;
@@ -2672,6 +2752,7 @@ module tb_ref_model
   // The credit of a beat is taken from the returns seen before its cycle, because the L2 cannot
   // spend a credit in the cycle it is returned.
   function automatic void assembly_beat();
+    /* verilator no_inline_task */
     bit credited = longint'(RspCredits) + rsp_credits_returned > rsp_beats_credited;
     bit data = link_rsp_i.kind == LINK_RSP_DATA;
     bit continuing = assembly_active && data && link_rsp_i.tag == assembly_tag &&
@@ -2698,6 +2779,7 @@ module tb_ref_model
 
   // a message acknowledged with an error was never performed
   function automatic void drop_write_msg(link_tag_t tag);
+    /* verilator no_inline_task */
     foreach (write_order[line]) begin
       foreach (write_order[line][i]) begin
         if (write_order[line][i].tag == tag && !write_order[line][i].early) begin
@@ -2711,6 +2793,7 @@ module tb_ref_model
   // An error acknowledgement of a write or reduction that the L2 has not reported failed: the
   // message keeps its place in the line's order until the L2 names its bytes.
   function automatic bit mark_early(link_tag_t tag);
+    /* verilator no_inline_task */
     foreach (write_order[line]) begin
       foreach (write_order[line][i]) begin
         write_msg_t m = write_order[line][i];
@@ -2728,6 +2811,7 @@ module tb_ref_model
   endfunction
 
   function automatic void on_link();
+    /* verilator no_inline_task */
     if (link_req_valid_i && (link_req_i.kind == LINK_WRITE || link_req_i.kind == LINK_REDUCE ||
                              link_req_i.kind == LINK_ATOMIC)) begin
       write_msg_t m;
@@ -2836,6 +2920,7 @@ module tb_ref_model
 
   // end of test: every lane operation applied exactly once, or lost to a failed write or a reset
   function automatic void check_lane_ops();
+    /* verilator no_inline_task */
     $display("lane operations: %0d issued, %0d applied, %0d failed or lost in reset; remote: %0d operations posted, %0d applied, %0d lane operations posted, %0d applied",
              atomic_lane_ops, lane_ops_applied, lane_ops_dead, remote_ops_issued,
              remote_ops_applied, remote_lane_ops_issued, remote_lane_ops_applied);
