@@ -2,9 +2,9 @@ Sign-off results
 ================
 
 Version 1.0 is not signed off. The large build meets 2,222 ps in ``make synth`` before placement,
-with at least 222 ps on every path between units, and ``make pnr`` has taken three units (the
-register block, the epoch manager and the tag pipe) and two parts of the atomic unit, the lane ALU
-and the entry control at reduced sizes, to sign-off on their present RTL. The use-case figures that
+with at least 222 ps on every path between units, and ``make pnr`` has taken two units (the register
+block and the epoch manager) and two parts of the atomic unit (the lane ALU and the entry control
+at reduced sizes) to sign-off with the present constraints on their present RTL. The use-case figures that
 ``make test`` measures are listed in the README with the test that measures each. Every figure
 below was printed by the make target named with it, at seed 1 where a seed applies. A run that a
 later run of the same target and parameters replaced has no row.
@@ -58,14 +58,13 @@ The targets outside CI took the following times.
    * - ``make model``
      - 7 min 55 s with generation and compilation
    * - ``make synth``
-     - 43 to 50 min, and 44 min in the run below
+     - about 25 min in the run below, of which synthesis took 11 min 22 s
 
 Synthesis
 ---------
 
 ``make synth`` synthesizes the large build with each of the nine units of ``al1_top`` kept as a
-module of its own, and times the whole netlist before placement with ideal clocks, setup at the slow
-corner and hold at both corners, at 2,222 ps with the constraints of the layout runs (see Layout).
+module of its own, and times the whole netlist before placement with ideal clocks, setup and hold at both corners, at 2,222 ps with the constraints of the layout runs (see Layout).
 Paths between units are therefore timed as well. The target fails on negative setup slack, on any
 pair of units (``al1_top``'s own logic and the block's ports counting as one) whose worst path has
 less than 222 ps, a tenth of the period, because no layout run of a single unit sees the wires
@@ -271,6 +270,12 @@ transition instead of a driver, because before placement it is one unbuffered ne
 the recovery and removal checks of the asynchronous clears are left out, and the reset's paths into
 logic keep the input budget of every other port. Hold repair before routing aims at 20 ps of slack.
 
+These budgets add up across a port only when the reference pins of the two units see the same
+clock arrival in the block, so the block's clock tree must balance the units at their reference
+pins to within the 10 ps of hold uncertainty. A path that crosses units gets 444 ps at each of
+their ports in the units' own runs, so only ``make synth``, before placement and with ideal
+clocks, bounds its whole length, with its 222 ps margin.
+
 The lane ALU has no register and no clock port, so its ports are timed against a virtual clock of
 the same period, every path runs from port to port, and the latency cancels.
 
@@ -308,7 +313,7 @@ it under.
      - State with the present constraints
    * - ``al1_regs``
      - large build
-     - 2,161 (``make synth``)
+     - 2,151 (``make synth``)
      - meets sign-off
    * - ``al1_epoch_mgr``
      - large build
@@ -324,11 +329,11 @@ it under.
      - meets sign-off
    * - ``al1_tag_pipe``
      - large build
-     - 16,795 (``make synth``)
+     - 20,167 (``make synth``)
      - first run failed in global routing (see below), second run not made
    * - ``al1_mshr``
      - large build
-     - 31,860 (``make synth``)
+     - 32,769 (``make synth``)
      - not laid out
    * - ``al1_ret_path``
      - large build
@@ -336,7 +341,7 @@ it under.
      - not laid out
    * - ``al1_data_banks``
      - ``Banks 2``
-     - 34,182, 8 macros (48,072 at the large build in ``make synth``)
+     - 34,182, 8 macros (47,713 at the large build in ``make synth``)
      - not laid out
    * - ``al1_link``
      - ``RspLines 4``

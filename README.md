@@ -47,8 +47,9 @@ constraints, and store streams miss the request rate (see Known issues).
 - Credit-based L2 link with tags and out-of-order responses, on which an error or cut-off response
   returns the error to every waiting load, so a faulty L2 never hangs a load.
 - Integer atomics (add, signed and unsigned min and max, and, or, xor, 32 and 64 bits, returning and
-  no-return). Workgroup atomics on a fresh resident line run in place, device and system reductions
-  are combined into one message per buffer entry, and returning atomics go to L2.
+  no-return). Workgroup atomics run in place on a fresh resident line that no store or atomic has
+  written since its fill, device and system reductions are combined into one message per buffer
+  entry, and returning atomics go to L2.
 - APB registers with identification, timeouts, sweeper pacing, sticky error status, an interrupt
   and event counters, mapped in `include/al1_regs.h`.
 
@@ -79,7 +80,7 @@ packages and then runs `make lint test coverage elab formal mutants` one target 
 | `make formal` | every SymbiYosys proof in `dv/formal` |
 | `make mutants` | every fault of `dv/mutants.tsv` and `dv/planted_faults.tsv` against its test, and the eqy proofs of the survivors |
 | `make sweep`, `make model` | outside CI: epoch, random and atomic tests on every build of `SWEEP_ALL` (`dv/tests_epoch.mk`), the Murphi models |
-| `make synth` | outside CI: ASAP7 synthesis of the large build with its units kept apart, timed before placement; fails on negative slack or on a path between units with less than 222 ps |
+| `make synth` | outside CI: ASAP7 synthesis of the large build with its units kept apart, timed before placement at both corners; fails on negative setup slack, on a path between units with less than 222 ps, or on negative hold slack between units |
 | `make pnr` | outside CI: layout of one unit (`PNR_UNIT=<module> PNR_PARAMS="<name> <value> ..."`), or with `PNR_STOP=synth` only its synthesis, timed with its port budgets |
 | `make gates-reset`, `make gates` | outside CI: a `make pnr` netlist from unknown state in Icarus, and in one top-level test |
 
