@@ -77,6 +77,7 @@ if {[llength $reset] > 0} {
 # asynchronous clears are left out there. The layout flow buffers the net and times them. The
 # reset's paths into logic, such as the stage-A arbiter and the APB ready, keep the input
 # budget of every other port.
-if {[info exists ::env(AL1_BEFORE_PLACEMENT)] && [llength $reset] > 0} {
+if {[info exists ::env(AL1_BEFORE_PLACEMENT)] && [llength $reset] > 0 &&
+    [llength [all_registers -async_pins]] > 0} {
   set_false_path -from $reset -to [all_registers -async_pins]
 }
