@@ -124,7 +124,7 @@ Each figure was printed by `make test` at seed 1, by the test named with it.
 | `make sweep` | 45 tests on the eight builds, all passed at seeds 1 and 2, with the reference model's line-age check and remote ordering (see the sign-off reference) |
 | `make synth` | large build meets 2,222 ps before placement with +311.7 ps, every pair of units has at least 222 ps of setup slack (worst +311.7 ps) and no negative hold slack (worst +4.9 ps) |
 | `make pnr` | unit by unit, the atomic unit in four parts (see the sign-off reference); with the present constraints the register block, the epoch manager, the lane ALU and the entry control (reduced sizes) meet sign-off, and no other unit or part has |
-| `make gates-reset`, `make gates` | every checked output known after reset on the present netlists of the register block, the epoch manager and the entry control, and on six netlists of earlier runs; `smoke` passed only on netlists of earlier runs (register block, epoch manager, tag pipe) |
+| `make gates-reset`, `make gates` | every checked output known after reset on the present netlists of the register block, the epoch manager and the entry control, and on six netlists of earlier runs; `smoke` passed on the present netlists of the register block and the epoch manager |
 
 The sign-off results (`doc/signoff.rst`) give each run with its parameters and what was not run.
 
@@ -149,9 +149,9 @@ The sign-off results (`doc/signoff.rst`) give each run with its parameters and w
   since its fill, because such a copy can hold bytes whose write the L2 may still refuse. On any
   other resident line it goes to the L2 like a device-scope atomic and drops the copy, so only
   the first of several workgroup atomics to a line after its fill runs in place.
-- `make gates` did not run `smoke` on any netlist of the present constraints. A run on the register
-  block was stopped during its testbench build to free memory. `make gates-reset` cannot check the
-  lane ALU and the combining entry data, which have no reset state or control output.
+- `make gates` runs the synthesized netlist without delays, so it checks function and reset, not
+  timing. `make gates-reset` cannot check the lane ALU and the combining entry data, which have no
+  reset state or control output.
 - The reference model takes a workgroup atomic that goes to the L2 behind a refused write, with an
   operand that leaves its words unchanged (xor 0, for example), for one carried inside the failed
   write, and then reports an atomic with no owner and a false release error. `atomic_written`
