@@ -116,6 +116,8 @@ module tb_l2_model
   logic        [         7:0] refuse_kinds = '0;
   int unsigned                refuse_permille = 0;
   bit                         fault_armed = 1'b0;
+  logic        [         7:0] sys_error_kinds = '0;
+  int unsigned                sys_error_permille = 0;
   line_addr_t                 fault_line;
   int unsigned                fault_latency;
 
@@ -128,6 +130,8 @@ module tb_l2_model
   int unsigned                read_errors_injected = 0;
   int unsigned                ack_errors_injected = 0;
   int unsigned                refusals_injected = 0;
+  int unsigned                sys_acq_errors_injected = 0;
+  int unsigned                sys_rel_errors_injected = 0;
   int unsigned                unknown_tags_injected = 0;
   int unsigned                unknown_tags_early = 0;
   cycle_t                     unknown_sent_at             [link_tag_t];
@@ -279,6 +283,14 @@ module tb_l2_model
 
   task automatic clear_write_fault();
     fault_armed = 1'b0;
+  endtask
+
+  // System acquires and releases of the kinds whose bit is set are acknowledged with the error
+  // flag, with this chance, at their usual latency. A message answered in its request cycle is
+  // never failed.
+  task automatic set_sys_ack_error(logic [7:0] kinds, int permille);
+    sys_error_kinds    = kinds;
+    sys_error_permille = permille;
   endtask
 
   // One data beat with this tag and beat index, driven at the falling edge delay edges from now.
@@ -605,6 +617,12 @@ module tb_l2_model
       entry.answered = 1'b1;
       latency = 1;
     end
+    if ((kind == LINK_SYS_ACQ || kind == LINK_SYS_REL) && sys_error_kinds[kind] &&
+        chance(sys_error_permille)) begin
+      entry.forced_error = 1'b1;
+      if (kind == LINK_SYS_ACQ) sys_acq_errors_injected++;
+      else sys_rel_errors_injected++;
+    end
     if (fault_armed && kind == LINK_WRITE && link_req_i.line == fault_line && !entry.answered) begin
       fault_armed = 1'b0;
       entry.forced_error = 1'b1;
@@ -810,7 +828,7 @@ module tb_l2_model
         end
       end
       default: begin
-        queue_response(entry.tag, 1'b0, 1'b0, '0, send_at);
+        queue_response(entry.tag, 1'b0, entry.forced_error, '0, send_at);
       end
     endcase
   endtask

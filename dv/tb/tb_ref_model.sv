@@ -180,6 +180,16 @@ module tb_ref_model
 
   bit sys_rel_tag[link_tag_t];
 
+  // System messages acknowledged with the error flag. A system release owns the tag of its
+  // message when it was the only one whose writes were acknowledged as the message left, and it
+  // must then complete with the error flag when that acknowledgement carries it. An owner of -1
+  // marks a message that more than one release could have sent.
+  bit sys_acq_tag[link_tag_t];
+  sys_rel_t sys_rel_owner[link_tag_t];
+  bit sys_rel_failed[longint];
+  int unsigned sys_acq_errors;
+  int unsigned sys_rel_errors;
+
   // atomics: old values a returning atomic must see, lane operations and link messages
   line_data_t atomic_old[longint];
   int unsigned atomic_lane_ops;
@@ -404,6 +414,8 @@ module tb_ref_model
     sys_rel_done = 0;
     sys_acq_legal = 0;
     sys_rel_legal = 0;
+    sys_acq_errors = 0;
+    sys_rel_errors = 0;
     rsp_data_beats = 0;
     rsp_beats = 0;
     rsp_credits_returned = 0;
@@ -1901,6 +1913,9 @@ module tb_ref_model
     assembly_active = 0;
     data_tag_open.delete();
     sys_rel_tag.delete();
+    sys_acq_tag.delete();
+    sys_rel_owner.delete();
+    sys_rel_failed.delete();
     read_tag_line.delete();
     age_loads.delete();
     age_first.delete();
@@ -2000,11 +2015,15 @@ module tb_ref_model
   function automatic void on_sys_rel_msg();
     /* verilator no_inline_task */
     int pick = -1;
+    int eligible = 0;
     foreach (sys_rel_wait[i]) begin
       if (writes_acked_before(sys_rel_wait[i].wave, sys_rel_wait[i].seq)) begin
-        pick = i;
-        break;
+        if (pick < 0) pick = i;
+        eligible++;
       end
+    end
+    if (pick >= 0) begin
+      sys_rel_owner[link_req_i.tag] = eligible == 1 ? sys_rel_wait[pick] : '{seq: -1, wave: '0};
     end
     if (sys_rel_wait.size() == 0) begin
       fail("SYS_REL message with no system release outstanding");
@@ -2658,12 +2677,20 @@ module tb_ref_model
     /* verilator no_inline_task */
     longint due[$];
     longint may[$];
+    bit sys_failed = sys_rel_failed.exists(ev.seq);
+    sys_rel_failed.delete(ev.seq);
     foreach (write_error_at[wave][s]) begin
       longint age = ev.offered - write_error_at[wave][s];
       if (age >= WriteErrorLatest || s < ev.seq) due.push_back(s);
       else if (age >= WriteErrorEarliest) may.push_back(s);
     end
-    if (due.size() != 0 && !ev.error) begin
+    if (sys_failed && !ev.error) begin
+      fail($sformatf(
+           "system release seq %0d wave %0d completed without error after its SYS_REL was acknowledged with the error flag",
+           ev.seq,
+           wave
+           ));
+    end else if (due.size() != 0 && !ev.error) begin
       fail($sformatf(
            "release seq %0d wave %0d completed without error, %0d cycles after the error acknowledgement of store seq %0d",
            ev.seq,
@@ -2671,7 +2698,8 @@ module tb_ref_model
            ev.offered - write_error_at[wave][due[0]],
            due[0]
            ));
-    end else if (due.size() == 0 && may.size() == 0 && ev.error && !allow_rel_error) begin
+    end else if (due.size() == 0 && may.size() == 0 && ev.error && !sys_failed &&
+                 !allow_rel_error) begin
       fail($sformatf(
            "release seq %0d wave %0d completed with error, and no failed write of the wave is unreported",
            ev.seq,
@@ -2810,8 +2838,39 @@ module tb_ref_model
     return 0;
   endfunction
 
+  // A system message acknowledged with the error flag was not performed. The acknowledgement of a
+  // system release is owed to the release that sent it, and neither kind names a write.
+  function automatic void sys_msg_acked(link_tag_t tag, bit error);
+    /* verilator no_inline_task */
+    if (sys_acq_tag.exists(tag)) begin
+      sys_acq_tag.delete(tag);
+      if (error) sys_acq_errors++;
+      return;
+    end
+    if (!error) begin
+      sys_rel_owner.delete(tag);
+      return;
+    end
+    sys_rel_errors++;
+    if (!sys_rel_owner.exists(tag)) begin
+      fail($sformatf("SYS_REL tag %h acknowledged with the error flag, and no release sent it",
+                     tag));
+    end else if (sys_rel_owner[tag].seq < 0) begin
+      fail($sformatf(
+           "SYS_REL tag %h acknowledged with the error flag, and more than one release could have sent it",
+           tag));
+    end else begin
+      sys_rel_failed[sys_rel_owner[tag].seq] = 1;
+    end
+    sys_rel_owner.delete(tag);
+  endfunction
+
   function automatic void on_link();
     /* verilator no_inline_task */
+    bit sys_msg = link_rsp_valid_i && link_rsp_i.kind == LINK_RSP_ACK &&
+        (sys_rel_tag.exists(link_rsp_i.tag) || sys_acq_tag.exists(link_rsp_i.tag) ||
+         (link_req_valid_i && link_req_i.tag == link_rsp_i.tag &&
+          (link_req_i.kind == LINK_SYS_ACQ || link_req_i.kind == LINK_SYS_REL)));
     if (link_req_valid_i && (link_req_i.kind == LINK_WRITE || link_req_i.kind == LINK_REDUCE ||
                              link_req_i.kind == LINK_ATOMIC)) begin
       write_msg_t m;
@@ -2826,7 +2885,7 @@ module tb_ref_model
       };
       write_order[link_req_i.line].push_back(m);
     end
-    if (link_rsp_valid_i && link_rsp_i.error && link_rsp_i.tag[LinkTagW-1]) begin
+    if (link_rsp_valid_i && link_rsp_i.error && link_rsp_i.tag[LinkTagW-1] && !sys_msg) begin
       if (link_rsp_i.kind != LINK_RSP_ACK || !mark_early(link_rsp_i.tag)) begin
         drop_write_msg(link_rsp_i.tag);
       end
@@ -2843,7 +2902,10 @@ module tb_ref_model
           else reduce_msgs_line[link_req_i.line] = 1;
         end
         LINK_ATOMIC: atomic_msgs++;
-        LINK_SYS_ACQ: sys_acq_msgs++;
+        LINK_SYS_ACQ: begin
+          sys_acq_msgs++;
+          sys_acq_tag[link_req_i.tag] = 1;
+        end
         LINK_SYS_REL: begin
           sys_rel_msgs++;
           sys_rel_tag[link_req_i.tag] = 1;
@@ -2871,8 +2933,13 @@ module tb_ref_model
     if (rsp_credits_returned > rsp_beats)
       fail("more response credits returned than beats received");
     if (link_rsp_valid_i) begin
-      if (link_rsp_i.kind == LINK_RSP_ACK) write_acked(link_rsp_i.tag, link_rsp_i.error);
-      if (link_rsp_i.error && link_rsp_i.kind == LINK_RSP_ACK) failed_write_acked(link_rsp_i.tag);
+      if (sys_msg) sys_msg_acked(link_rsp_i.tag, link_rsp_i.error);
+      if (link_rsp_i.kind == LINK_RSP_ACK) begin
+        write_acked(link_rsp_i.tag, link_rsp_i.error && !sys_msg);
+      end
+      if (link_rsp_i.error && link_rsp_i.kind == LINK_RSP_ACK && !sys_msg) begin
+        failed_write_acked(link_rsp_i.tag);
+      end
       if (link_rsp_i.kind == LINK_RSP_DATA && link_rsp_i.error &&
           read_tag_line.exists(link_rsp_i.tag)) begin
         error_fill_at[read_tag_line[link_rsp_i.tag]] = cycle;

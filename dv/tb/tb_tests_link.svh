@@ -547,7 +547,289 @@ task automatic link_check_beyond(int unsigned errors_before);
   end
 endtask
 
+// System messages on the link and their acknowledgements with the error flag at the L1, by
+// kind (0 acquire, 1 release), and the release completions with the error flag.
+link_kind_e link_sys_kind[link_tag_t];
+int unsigned link_sys_error_acks[2] = '{default: 0};
+int unsigned link_rel_errors = 0;
+
+always @(posedge clk) begin
+  if (rst_n && link_req_valid && link_req.kind inside {LINK_SYS_ACQ, LINK_SYS_REL}) begin
+    link_sys_kind[link_req.tag] = link_req.kind;
+  end
+  if (rst_n && link_rsp_valid && link_rsp.kind == LINK_RSP_ACK &&
+      link_sys_kind.exists(link_rsp.tag)) begin
+    if (link_rsp.error) link_sys_error_acks[link_sys_kind[link_rsp.tag] == LINK_SYS_REL]++;
+    link_sys_kind.delete(link_rsp.tag);
+  end
+  if (rst_n && rel_cpl_valid && rel_cpl_ready && rel_cpl.error) link_rel_errors++;
+end
+
+function automatic int unsigned link_sys_msgs(bit is_release);
+  return is_release ? u_ref.sys_rel_msgs : u_ref.sys_acq_msgs;
+endfunction
+
+function automatic int unsigned link_sys_injected(bit is_release);
+  return is_release ? u_l2.sys_rel_errors_injected : u_l2.sys_acq_errors_injected;
+endfunction
+
+task automatic link_expect_flags(int unsigned wave, bit expected[$], string what);
+  string seen = "";
+  string wanted = "";
+  bit same;
+  foreach (link_rel_flags[wave][i]) seen = {seen, $sformatf(" %0d", link_rel_flags[wave][i])};
+  foreach (expected[i]) wanted = {wanted, $sformatf(" %0d", expected[i])};
+  same = link_rel_flags[wave].size() == expected.size();
+  foreach (expected[i]) if (same && link_rel_flags[wave][i] != expected[i]) same = 1'b0;
+  if (!same) begin
+    u_ref.fail($sformatf("%s: release completions of wave %0d carried error flags%s, expected%s",
+                         what, wave, seen, wanted));
+  end
+endtask
+
+// One system acquire or release of wave w whose message the L2 acknowledges with the error flag,
+// among other traffic of its own variant. Only the system release completes with the flag, on
+// the release lane, and ERR_STATUS gains LINK_ACK with line 0, or keeps the record of an error
+// that came first.
+task automatic link_sys_ack_round(int unsigned round);
+  int unsigned w = (3 * round) % Waves;
+  int unsigned other = (w + 1) % Waves;
+  int unsigned third = (w + 2) % Waves;
+  bit is_release = round[0];
+  int unsigned variant = (round / 2) % 4;
+  bit prior = round % 8 >= 6;
+  bit irq_on = ((round / 2) % 2 == 0) ^ (round >= 8);
+  link_kind_e kind = is_release ? LINK_SYS_REL : LINK_SYS_ACQ;
+  int unsigned failing = (!is_release && variant == 3) ? 2 : 1;
+  line_addr_t x = fresh_line();
+  line_addr_t y = fresh_line();
+  line_addr_t bad = fresh_line();
+  int unsigned msgs;
+  int unsigned injected = link_sys_injected(is_release);
+  int unsigned acks = link_sys_error_acks[is_release];
+  logic [ApbDataW-1:0] earlier = prior ? ApbDataW'(1) << ERR_BAD_SCOPE : '0;
+  logic [ApbDataW-1:0] status;
+  bit flags_w[$];
+  bit flags_other[$];
+  longint unsigned start;
+  string what = $sformatf("round %0d, %s variant %0d of wave %0d", round, kind.name(), variant, w);
+
+  apb_write(ApbCtrl, 32'(irq_on));
+  regs_clear_errors();
+  if (prior) begin
+    void'(issue(regs_bad(OP_STORE, third, bad, 1)));
+    regs_settle();
+    link_check_status(earlier, ERR_BAD_SCOPE, bad, {what, ", earlier error"});
+  end
+  link_rel_flags[w].delete();
+  link_rel_flags[other].delete();
+  msgs = link_sys_msgs(is_release);
+
+  // the failing message and the traffic around it
+  u_l2.set_sys_ack_error(8'(1) << kind, 1000);
+  if (is_release) begin
+    case (variant)
+      0: begin
+        void'(send_release(w, SCOPE_SYS));
+        flags_w.push_back(1);
+      end
+      1: begin
+        void'(send_store(w, x, random_mask()));
+        void'(send_store(other, y, random_mask()));
+        void'(send_release(w, SCOPE_SYS));
+        void'(send_release(other, SCOPE_DEV));
+        void'(send_release(w, SCOPE_DEV));
+        flags_w = '{1, 0};
+        flags_other.push_back(0);
+      end
+      2: begin
+        void'(send_store(w, x, random_mask()));
+        void'(send_release(w, SCOPE_SYS));
+        void'(send_load(other, x));
+        flags_w.push_back(1);
+      end
+      default: begin
+        void'(send_release(w, SCOPE_SYS));
+        void'(send_acquire(w, SCOPE_SYS));
+        void'(send_load(w, x));
+        flags_w.push_back(1);
+      end
+    endcase
+  end else begin
+    case (variant)
+      0: begin
+        void'(send_acquire(w, SCOPE_SYS));
+        void'(send_load(w, x));
+      end
+      1: begin
+        void'(send_store(other, y, random_mask()));
+        void'(send_acquire(w, SCOPE_SYS));
+        void'(send_release(other, SCOPE_DEV));
+        void'(send_acquire(other, SCOPE_DEV));
+        void'(send_load(other, x));
+        flags_other.push_back(0);
+      end
+      2: begin
+        void'(send_store(w, x, random_mask()));
+        void'(send_acquire(w, SCOPE_SYS));
+        void'(send_release(w, SCOPE_SYS));
+        void'(send_load(w, y));
+        flags_w.push_back(0);
+      end
+      default: begin
+        void'(send_acquire(w, SCOPE_SYS));
+        void'(send_acquire(other, SCOPE_SYS));
+        void'(send_load(other, x));
+      end
+    endcase
+  end
+
+  // Disarm once the failing messages are on the link. The acknowledgement comes at least 30
+  // cycles later, so the status read here must not hold LINK_ACK yet.
+  start = u_ref.cycle;
+  while (link_sys_msgs(is_release) < msgs + failing && u_ref.cycle - start < 2000) begin
+    @(posedge clk);
+    #0.1;
+  end
+  u_l2.set_sys_ack_error('0, 0);
+  if (link_sys_msgs(is_release) != msgs + failing) begin
+    u_ref.fail($sformatf("%s: %0d %s messages, expected %0d", what,
+                         link_sys_msgs(is_release) - msgs, kind.name(), failing));
+    return;
+  end
+  if (irq !== (irq_on && prior)) begin
+    u_ref.fail($sformatf("%s: irq %b before the acknowledgement", what, irq));
+  end
+  apb_read(ApbErrStatus, status);
+  if (status != earlier) begin
+    u_ref.fail($sformatf("%s: ERR_STATUS %h before the acknowledgement, expected %h", what, status,
+                         earlier));
+  end
+
+  // a system release of the other wave sent after the failing one is acknowledged without error
+  if (is_release && variant == 2) begin
+    void'(send_store(other, y, random_mask()));
+    void'(send_release(other, SCOPE_SYS));
+    flags_other.push_back(0);
+  end
+  start = u_ref.cycle;
+  while (link_sys_error_acks[is_release] < acks + failing && u_ref.cycle - start < 2000) begin
+    @(posedge clk);
+  end
+  if (link_sys_error_acks[is_release] != acks + failing) begin
+    u_ref.fail($sformatf("%s: %0d acknowledgements with the error flag reached the L1, expected %0d",
+                         what, link_sys_error_acks[is_release] - acks, failing));
+  end
+
+  // later requests of the wave are not affected
+  void'(send_store(w, x, random_mask()));
+  void'(send_release(w, SCOPE_SYS));
+  void'(send_acquire(w, SCOPE_SYS));
+  void'(send_load(w, x));
+  void'(send_load(other, x));
+  void'(send_release(w, SCOPE_DEV));
+  flags_w.push_back(0);
+  flags_w.push_back(0);
+  regs_settle();
+
+  if (link_sys_injected(is_release) != injected + failing) begin
+    u_ref.fail($sformatf("%s: the L2 model failed %0d messages, expected %0d", what,
+                         link_sys_injected(is_release) - injected, failing));
+  end
+  $display("%s: %0d failed, release flags of wave %0d and %0d checked", what, failing, w, other);
+  link_expect_flags(w, flags_w, what);
+  link_expect_flags(other, flags_other, what);
+  link_check_status(earlier | (ApbDataW'(1) << ERR_LINK_ACK), prior ? ERR_BAD_SCOPE : ERR_LINK_ACK,
+                    prior ? bad : '0, what);
+  regs_clear_errors();
+endtask
+
+task automatic link_test_sys_ack_error();
+  line_addr_t pool[$];
+  logic [ApbDataW-1:0] acquires;
+  logic [ApbDataW-1:0] releases;
+  int unsigned acq_acks;
+  int unsigned rel_acks;
+  int unsigned rel_errors;
+  int unsigned sys_pushed;
+  for (int unsigned i = 0; i < 6; i++) pool.push_back(line_at(40 + i % 3, i));
+  u_l2.set_random_latency(30, 60);
+  foreach (pool[i]) void'(send_load(i % Waves, pool[i]));
+  wait_quiet();
+  for (int unsigned round = 0; round < 16; round++) link_sys_ack_round(round);
+
+  // Random traffic in which a quarter of the system messages fail. A system release is sent
+  // only while no other waits for its message, so that the owner of each message is known.
+  apb_write(ApbCtrl, 32'h1);
+  u_l2.set_random_latency(4, 60);
+  u_l2.set_credit_delay(0, 3);
+  u_coal.set_backpressure(50, 100, 100, 100);
+  acq_acks = link_sys_error_acks[0];
+  rel_acks = link_sys_error_acks[1];
+  rel_errors = link_rel_errors;
+  sys_pushed = u_ref.sys_rel_msgs;
+  u_l2.set_sys_ack_error((8'(1) << LINK_SYS_ACQ) | (8'(1) << LINK_SYS_REL), 250);
+  for (int unsigned n = 0; n < 1500; n++) begin
+    int unsigned w = $urandom_range(Waves - 1, 0);
+    int unsigned kind = $urandom_range(99, 0);
+    line_addr_t line = pool[$urandom_range(pool.size()-1, 0)];
+    while (u_coal.queued() > 3) @(posedge clk);
+    if (kind < 35) begin
+      void'(send_load(w, line, random_mask(), kind < 3 ? SCOPE_SYS : SCOPE_DEV));
+    end else if (kind < 58) begin
+      void'(send_store(w, line, random_mask()));
+    end else if (kind < 74) begin
+      void'(send_acquire(w, scope_e'($urandom_range(2, 0))));
+    end else if (kind < 94) begin
+      if (kind >= 84 && sys_pushed == u_ref.sys_rel_msgs) begin
+        void'(send_release(w, SCOPE_SYS));
+        sys_pushed++;
+      end else begin
+        void'(send_release(w, scope_e'($urandom_range(1, 0))));
+      end
+    end else if (kind < 97) begin
+      remote(line, lane_bytes(lane_mask_t'($urandom())), random_line());
+    end else begin
+      wait_cycles($urandom_range(8, 1));
+    end
+  end
+  wait_quiet();
+  u_l2.set_sys_ack_error('0, 0);
+  u_coal.set_backpressure(0, 0, 0, 0);
+  regs_settle();
+  acq_acks = link_sys_error_acks[0] - acq_acks;
+  rel_acks = link_sys_error_acks[1] - rel_acks;
+  rel_errors = link_rel_errors - rel_errors;
+  $display("random traffic: %0d SYS_ACQ and %0d SYS_REL acknowledged with the error flag, %0d release completions with it",
+           acq_acks, rel_acks, rel_errors);
+  if (acq_acks == 0 || rel_acks == 0) begin
+    u_ref.fail("random traffic failed no system acquire or no system release");
+  end
+  if (rel_errors != rel_acks) begin
+    u_ref.fail($sformatf("%0d release completions with the error flag for %0d failed SYS_REL messages",
+                         rel_errors, rel_acks));
+  end
+  link_check_status(ApbDataW'(1) << ERR_LINK_ACK, ERR_LINK_ACK, '0, "random traffic");
+  regs_clear_errors();
+  apb_write(ApbCtrl, 0);
+
+  // the model saw every failed message, and the lanes counted every completion
+  if (u_ref.sys_acq_errors != link_sys_error_acks[0] ||
+      u_ref.sys_rel_errors != link_sys_error_acks[1]) begin
+    u_ref.fail($sformatf("the reference model saw %0d and %0d failed system messages, the ports %0d and %0d",
+                         u_ref.sys_acq_errors, u_ref.sys_rel_errors, link_sys_error_acks[0],
+                         link_sys_error_acks[1]));
+  end
+  apb_read(ApbCntAcquire, acquires);
+  apb_read(ApbCntRelease, releases);
+  if (acquires != u_ref.acq_completed || releases != u_ref.rel_completed) begin
+    u_ref.fail($sformatf("CNT_ACQUIRE %0d and CNT_RELEASE %0d, model %0d and %0d", acquires,
+                         releases, u_ref.acq_completed, u_ref.rel_completed));
+  end
+endtask
+
 `TB_TEST("link_beat_break", link_test_beat_break())
 `TB_TEST("link_beat_break_double", link_test_beat_break_double())
 `TB_TEST("link_ack_storm", link_test_ack_storm())
 `TB_TEST("link_release_error", link_test_release_error())
+`TB_TEST("sys_ack_error", link_test_sys_ack_error())
