@@ -1,1 +1,1 @@
-RESET_TESTS := reset_short
+RESET_TESTS := reset_short reset_pulse

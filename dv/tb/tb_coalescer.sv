@@ -38,6 +38,14 @@ module tb_coalescer
     return pushed;
   endfunction
 
+  // Offers a request between two edges, for a test that holds the coalescer out of a reset pulse
+  // so that the request is offered at the first edge after it.
+  task automatic offer_now(req_t request);
+    req_o <= request;
+    req_valid_o <= 1'b1;
+    pushed++;
+  endtask
+
   function automatic bit idle();
     return pending.size() == 0 && !req_valid_o;
   endfunction

@@ -30,7 +30,8 @@ module tb_epoch_monitor #(
     $error("epoch window: %s at epoch %0d", what, epoch_i);
   endtask
 
-  always @(posedge clk_i) begin
+  // a reset pulse between two edges clears the counter, so the monitor restarts on it too
+  always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       started <= 0;
     end else begin

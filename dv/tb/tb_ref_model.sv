@@ -2977,12 +2977,18 @@ module tb_ref_model
   end
 
   // An L2 write reported at the last edge before a reset is taken at the reset, because the
-  // reset clears the report before the next edge.
+  // reset clears the report before the next edge. The operations in flight are dropped here as
+  // well as at every edge in reset, because a pulse between two edges resets the block and no
+  // edge sees it.
   bit running = 1'b0;
 
   always @(negedge rst_ni) begin
     if (running && wr_valid_i && wr_failed_i) l2_write_failed(wr_line_i, wr_mask_i, wr_data_i);
     else if (running && wr_valid_i) l2_write(wr_line_i, wr_mask_i, wr_data_i, wr_remote_i);
+    if (running) begin
+      reset_sys_rel_check();
+      forget_in_flight();
+    end
   end
 
   // end of test: every lane operation applied exactly once, or lost to a failed write or a reset

@@ -818,6 +818,7 @@ initial begin
   foreach (acq_pushed[w]) acq_pushed[w] = 0;
   $display("test %s seed %0d build %s", test_name, seed, Large ? "large" : "small");
   if (test_name == "reset_short") reset_short_power_up();
+  else if (test_name == "reset_pulse") reset_pulse_power_up();
   else do_reset();
   test_go = 1'b1;
 
