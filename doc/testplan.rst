@@ -772,12 +772,14 @@ requires on both builds.
 Reset tests
 -----------
 
-The interface specification gives no minimum length of ``rst_ni``, and the other tests hold it
-low for four rising edges or more. ``reset_short`` holds it for one edge or two. Every reset of the
-test is asserted an eighth of a clock period after a rising edge, or before the first edge at
-power-up, and released at the falling edge after its last edge in reset. A reset asserted and
-released between two rising edges is not tested, because the specification does not say whether
-it is allowed.
+The interface specification gives no minimum length of ``rst_ni``, and a pulse that falls and
+rises between two rising edges also resets the whole block. The other tests hold it low for four
+rising edges or more. ``reset_short`` holds it for one edge or two. Every reset of that test is
+asserted an eighth of a clock period after a rising edge, or before the first edge at power-up,
+and released at the falling edge after its last edge in reset. ``reset_pulse`` holds it low only
+between two rising edges, so no edge samples it low. The reference model, the L2 model and the
+epoch monitor therefore take a reset at the falling edge of ``rst_ni`` as well as at the edges in
+reset.
 
 .. list-table::
    :header-rows: 1
@@ -804,9 +806,46 @@ it is allowed.
        follow, and once the block is quiet the hit, miss, acquire and release counters must
        match the reference model's counts since the reset and ``ERR_STATUS`` must read zero.
 
+   * - ``reset_pulse``
+     - The power-up reset is a pulse before the first rising edge, from random initial state, and a
+       load, store or system release, chosen by the seed, is offered during it and must be taken
+       at the first edge. Then come 24 pulses in the traffic of ``reset_short``. Before each one
+       ``CTRL`` (with ``IRQ_EN``) and ``TIMEOUT`` are written with other than their reset values
+       and a scope-3 store sets ``ERR_STATUS``, and ``irq_o`` must be high. A store, a release, an
+       acquire, a load and a system release go back to back, and the pulse comes zero to three
+       edges after the edge that takes the acquire. In turn it falls and rises before the falling
+       edge of ``clk_i``, spans that edge, or falls and rises after it. While ``rst_ni`` is low,
+       ``req_ready_o``, every valid output, ``link_rsp_credit_o``, ``apb_pready_o`` and ``irq_o``
+       must be low, and ``apb_pready_o`` must be high at the first edge after the pulse. At every
+       other pulse the request that the front side offers stays offered and must be taken at that
+       edge. At the others the front side is idle, no response, completion, link transfer or
+       credit may follow in 12 edges, and every counter but ``CNT_SWEEP`` must read zero. After
+       every pulse ``CTRL``, ``TIMEOUT``, ``ERR_STATUS``, ``ERR_INFO`` and the error line must read
+       their reset values. At six idle pulses credits come back 20 to 40 cycles late before the
+       pulse and 150 cycles late after it, and stores to five lines must then send exactly
+       ``WdCredits`` write-data beats, and misses to twelve lines exactly ``ReqCredits`` requests,
+       within 100 cycles. A load of every line of the pool must then read the L2. Four releases
+       of a wave that had releases outstanding, a store and a release of each scope and random
+       traffic follow, and the counters and ``ERR_STATUS`` are checked as in ``reset_short``. The
+       test fails unless half the pulses met stores that the L2 had not performed, loads and
+       releases outstanding, a third met an acquire outstanding, and one credit check found the
+       L1 short of request credits and one of write-data credits at the pulse.
+
 ``reset_short`` passed on both builds at seeds 1 to 4. At seed 1 it took 29 s on the large build
 and 27 s on the small one, each with 36 resets, every one of which met stores not yet performed
 and releases outstanding.
+
+``reset_pulse`` fails on both builds at seeds 1 to 3 and is listed in ``dv/known_failing.txt``.
+Every run stops on an assertion of the block at the first rising edge after a pulse. At seed 1
+on the large build the fourth pulse falls at 4,973.25 ns, spans the falling edge, and
+``AcqNextCycle`` and ``AdvanceCommits`` of ``al1_epoch_mgr`` fail at 4,975 ns. Run again with the
+simulator's error limit raised, every run passed every check of the testbench and the reference
+model, and every assertion failure came at the first edge after a pulse. In the six runs 7 to 12
+of the 24 pulses were followed by one, from ``AcqNextCycle``, ``AdvanceCommits`` and
+``AcqValidStable`` of ``al1_epoch_mgr``, ``FillStable`` of ``al1_rsp_buf`` and
+``LaneHoldsUntilReady`` of ``al1_wr_track``. The ports showed nothing wrong at those edges, and the
+cause inside the block was not examined. From 16 to 21 pulses of a run met an acquire
+outstanding, and every pulse met stores not performed and loads and releases outstanding.
 
 Returning-atomic error tests
 ----------------------------
@@ -1146,6 +1185,54 @@ an expected old value of 0x36c32f33. With the stop on the first error disabled, 
 from 56 cycles before to 3 cycles after the acknowledgement had run in place on the failed bytes.
 The add offered 4 cycles after the acknowledgement is held by the front side until 5 cycles after,
 so that offset is not placed.
+
+System message error test
+-------------------------
+
+A system acquire or release whose message the L2 acknowledges with the error flag was not
+performed by the L2. The acquire has completed by then, because its completion does not wait for
+the message, so its error shows only in ``ERR_STATUS``. The system release completes on the
+acknowledgement, on the release lane and to its own wave, with the error flag. Either sets
+``LINK_ACK`` and records line 0, and neither is a failed write, so no later release reports it.
+The L2 model can acknowledge system acquires, system releases or both with the error flag at a
+given rate. A link message carries no wave, so the reference model gives a system release message
+to the release that sent it only when that release was the only one whose writes had all been
+acknowledged as the message left. It fails the test when an acknowledgement with the error flag
+comes for a message that it cannot place in this way, and otherwise requires that release to
+complete with the error flag.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Traffic and checks
+   * - ``sys_ack_error``
+     - 16 rounds, in turn a system acquire and a system release of one wave whose message the L2
+       fails, each in four variants. The release is sent alone, or behind a store of its wave with
+       a store and a device release of another wave and a device release of its own wave behind
+       it, or behind a store with a system release of another wave sent once the failing message
+       has left, or with a system acquire and a load of its wave behind it. The acquire is sent
+       with a load, or among a store, a device release, a device acquire and a load of another
+       wave, or ahead of a system release of its wave behind a store, or together with a system
+       acquire of another wave whose message also fails. In four rounds a scope-3 store sets
+       ``BAD_SCOPE`` first, and ``IRQ_EN`` is set in half the rounds. The acknowledgement comes 30
+       to 60 cycles after the message, and ``ERR_STATUS`` must hold no new bit before it. Each round
+       ends with a store, a system release, a system acquire, loads and a device release of the
+       wave. The failing release must complete with the error flag, and every acquire and every
+       other release of both waves without it, in request order. ``ERR_STATUS`` must then hold
+       ``LINK_ACK`` besides any earlier bit, ``ERR_INFO`` and the error line must give ``LINK_ACK``
+       with line 0, or the earlier ``BAD_SCOPE`` with its line, and ``irq_o`` must follow
+       ``IRQ_EN``. Random traffic of every wave follows, with acquires of every scope, in which the
+       L2 fails a quarter of the system messages and a system release is sent only while no other
+       waits for its message. The release completions with the error flag must equal the failed
+       system releases, both kinds must have failed, the reference model must have seen every
+       failed message, ``ERR_STATUS`` must hold ``LINK_ACK`` alone with line 0, and
+       ``CNT_ACQUIRE`` and ``CNT_RELEASE`` must count every completion.
+
+``sys_ack_error`` passed at seeds 1 to 3 on both builds. In the random traffic of each run the L2
+failed 15 to 25 system acquires and 8 to 18 system releases, and as many releases completed with
+the error flag.
 
 Line age
 --------

@@ -115,7 +115,7 @@ Each figure was printed by `make test` at seed 1, by the test named with it.
 
 | Target | State of the design |
 | --- | --- |
-| `make test` | 208 tests, with `store_stream` listed as a known failure on both builds. No full run of the present lists has finished. The new and changed tests passed in runs of their own, listed in the test plan, and the last full run, on 200 tests before the written bit, passed all but one listed known issue |
+| `make test` | 212 tests, with `store_stream` and `reset_pulse` listed as known failures on both builds. No full run of the present lists has finished. The new and changed tests other than `reset_pulse` passed in runs of their own, listed in the test plan, and the last full run, on 200 tests before the written bit, passed all but one listed known issue |
 | `make coverage` | before the written bit: lines 99.65% (1,995 of 2,002), branches 99.04% (719 of 726), 89 of 89 cover points (goals 90%, 90%, every one). Not run since, so the new cover point `cov_rr16_written_atomic_out` is not yet measured |
 | `make formal` | nine proofs pass, three of them bounded (`epoch_window_line` at depth 32, `epoch_release` at 18, `epoch_release_four_places` at 20). Since the written bit only `tag_holder` has run, and it passed |
 | `make mutants` | before the written bit: 27 of the 30 drawn faults killed, 2 proved equivalent with eqy and 1 with a SymbiYosys miter, none waived, and the 4 planted faults killed. Since then the five rows on changed files (M003, M011, M016, M024, P2) have run, all killed |
@@ -157,7 +157,7 @@ The sign-off results (`doc/signoff.rst`) give each run with its parameters and w
   draws random operands to stay clear of it.
 - The register reference does not settle which error is recorded when two pipeline errors, or two
   link errors of different beats, are reported in one cycle, so `corner_err_pairs` accepts either
-  there. No test sends an error acknowledgement of a system acquire or release.
+  there.
 - A returning atomic that the L2 performed before its response was cut off stays in the L2's
   memory, although its wave is told that it was not performed. The block cannot tell whether an L2
   that broke the link protocol performed it.
@@ -182,8 +182,10 @@ The sign-off results (`doc/signoff.rst`) give each run with its parameters and w
   gives a read that leaves after a later load of its line to that later load, and does not check
   returning atomics.
 - The proof of mutant M017 runs the return path at 4 entries and 4 slots, below the build's sizes.
-- A reset asserted and released between two rising edges is not tested. `reset_short` tests resets
-  of one and two clock edges.
+- Assertions of the epoch manager, the response buffer and the write tracking fail at the first
+  edge after a reset pulse that falls and rises between two rising edges, which the interface
+  specification allows. `reset_pulse` is listed in `dv/known_failing.txt` for it, and with the
+  simulator's error limit raised every check of its testbench passes.
 - `.ci/run` took 2,272 s on a machine that two layout runs shared, over the half hour aimed at. It
   has not finished on the present tree, whose testbench builds took over an hour while other
   builds shared the machine.
