@@ -183,10 +183,13 @@ The sign-off results (`doc/signoff.rst`) give each run with its parameters and w
   gives a read that leaves after a later load of its line to that later load, and does not check
   returning atomics.
 - The proof of mutant M017 runs the return path at 4 entries and 4 slots, below the build's sizes.
-- Assertions of the epoch manager, the response buffer and the write tracking fail at the first
-  edge after a reset pulse that falls and rises between two rising edges, which the interface
-  specification allows. `reset_pulse` is listed in `dv/known_failing.txt` for it, and with the
-  simulator's error limit raised every check of its testbench passes.
+- Next-cycle assertions (`a |=> b`) of the epoch manager, the response buffer and the write
+  tracking fail at the first edge after a reset pulse that falls and rises between two rising
+  edges, which the interface specification allows. Under IEEE 1800 semantics their `disable iff`
+  aborts an attempt that spans the pulse, so Verilator's handling of it is the likely cause, which
+  was not confirmed further. `reset_pulse`
+  is listed in `dv/known_failing.txt` for this, and with the simulator's error limit raised every
+  check of its testbench passes.
 - `.ci/run` took 2,272 s on a machine that two layout runs shared, over the half hour aimed at. It
   has not finished on the present tree, whose testbench builds took over an hour while other
   builds shared the machine.
