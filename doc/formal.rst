@@ -91,7 +91,8 @@ Proofs
      - 2 sets, 2 ways, 4 tags per set, 4-bit epochs, two-beat lines
      - Two valid ways of one set never hold the same tag. The lookup at C, corrected by the
        commit record, equals the tag, epoch, valid and written arrays. No atomic runs in place
-       on a way written since its fill. An invalidate offered at A is admitted in the same
+       on a way that a store or in-place atomic has written since its last install, counted
+       from the data operations sent to the banks alone. An invalidate offered at A is admitted in the same
        cycle.
      - prove, PDR (ABC)
 

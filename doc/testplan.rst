@@ -361,6 +361,10 @@ reaches at the top level.
      - RR-16
      - a workgroup atomic finds its line resident and fresh but written since its fill, and goes
        to the L2
+   * - ``cov_rr16_inplace_after_refill``
+     - RR-16
+     - a fill installs a line in a way whose written bit was set, and a workgroup atomic then runs
+       in place on that way
 
 Throughput tests
 ----------------

@@ -735,6 +735,7 @@ module al1_tag_pipe
   `AL1_ASSERT(HitIsResident, c_hit |-> |c_resident)
   `AL1_ASSERT(InPlaceNotWritten, c_inplace |-> !(|(c_resident & c_written)))
   `AL1_ASSERT(RmwMarksWritten, c_rmw |-> c_written_next[c_resident_way])
+  `AL1_ASSERT(BusyWayIsWritten, c_lookup |-> (c_busy & c_valid & ~c_written) == '0)
   `AL1_ASSERT(InstallNotBusy, c_install |-> !c_busy[c_install_way])
   `AL1_ASSERT(InstallOnlyFill, c_install |-> c_fill)
   `AL1_ASSERT(FillOpenNeedsNoError, c_fill && c_fill_open_i |-> !c_op_q.rsp_error)

@@ -158,6 +158,19 @@ module tag_holder_harness
     assign array_written[s] = u_tag.u_tag_array.written_q[s];
   end
 
+  // ways whose bank copy took a write since their last install, from the data ops alone
+  logic [Ways-1:0] bank_written_q[Sets];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < Sets; s++) bank_written_q[s] <= '0;
+    end else if (c_dop.kind == DOP_RMW || c_dop.kind == DOP_AMO) begin
+      bank_written_q[c_dop.set[SetBits-1:0]][c_dop.way] <= 1'b1;
+    end else if (c_dop.kind == DOP_FILL && c_dop.install) begin
+      bank_written_q[c_dop.set[SetBits-1:0]][c_dop.way] <= 1'b0;
+    end
+  end
+
   // C lookup after the commit record correction
   logic [SetBits-1:0] c_set;
   logic [TagW-1:0]    c_tag;
@@ -210,6 +223,7 @@ module tag_holder_harness
 
       // never in place on a way written since its fill
       if (u_tag.c_inplace) assert ((u_tag.c_resident & array_written[c_set]) == '0);
+      if (u_tag.c_inplace) assert ((u_tag.c_resident & bank_written_q[c_set]) == '0);
 
       // an offered invalidate is admitted at once
       if (store_int_valid_i && store_int_i.src == SRC_INVAL) assert (store_int_ready);

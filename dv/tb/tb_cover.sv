@@ -348,4 +348,29 @@ module tb_cover
       |(tb_top.u_dut.u_tag_pipe.c_fresh & tb_top.u_dut.u_tag_pipe.c_written) &&
       !tb_top.u_dut.u_tag_pipe.c_inplace);
 
+  // an install over a written way, then a workgroup atomic in place on that way
+  bit   refilled_written[int];
+  logic inplace_on_refill_q;
+
+  always @(posedge clk_i) begin
+    int slot;
+    inplace_on_refill_q <= 1'b0;
+    if (!rst_ni) begin
+      refilled_written.delete();
+    end else if (tb_top.u_dut.u_tag_pipe.c_install) begin
+      slot = int'(tb_top.u_dut.u_tag_pipe.c_set) * 64 + int'(tb_top.u_dut.u_tag_pipe.c_install_way);
+      if (tb_top.u_dut.u_tag_pipe.c_written[tb_top.u_dut.u_tag_pipe.c_install_way]) begin
+        refilled_written[slot] = 1'b1;
+      end else begin
+        refilled_written.delete(slot);
+      end
+    end else if (tb_top.u_dut.u_tag_pipe.c_inplace) begin
+      slot = int'(tb_top.u_dut.u_tag_pipe.c_set) * 64 + int'(tb_top.u_dut.u_tag_pipe.c_resident_way);
+      inplace_on_refill_q <= refilled_written.exists(slot);
+    end
+  end
+
+  cov_rr16_inplace_after_refill: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      inplace_on_refill_q);
+
 endmodule
