@@ -252,10 +252,9 @@ module al1_store_path
         (c_outbound && hit_any);
     push_drain = c_drain && |is_closed;
     push_slot = push_drain ? oldest_closed : hit_slot;
-    store_merge = c_write && hit_open;
+    store_merge = c_store && hit_open;
     store_open = c_write && !hit_open;
-    join_wave = (c_store || (c_local && c_inplace_i))
-        && (!hit_open || !(|(waves_q[hit_slot] & wave_onehot)));
+    join_wave = c_through || (c_store && (!hit_open || !(|(waves_q[hit_slot] & wave_onehot))));
 
     for (int unsigned i = 0; i < WcEntries; i++) begin
       close_wave[i] = (c_release || c_relflip) && is_open[i] && |(waves_q[i] & wave_onehot);
@@ -380,7 +379,7 @@ module al1_store_path
   // mask are chosen from the line lookup alone, because the in-place test at C is late and
   // should reach only the write enables.
   always_comb begin
-    data_write = store_open || (store_merge && c_store);
+    data_write = store_open || store_merge;
     data_row   = hit_open ? hit_slot : free_slot;
     for (int unsigned b = 0; b < LineBytes; b++) begin
       data_line[8*b+:8] = c_op_i.mask[b] ? c_data_i[8*b+:8] : 8'h00;
@@ -448,8 +447,8 @@ module al1_store_path
     );
   end
 
-  // entries written through by in-place atomics wait for their result
-  assign through_slot = store_open ? free_slot : hit_slot;
+  // an in-place result always opens an entry, which waits for that result
+  assign through_slot = free_slot;
 
   al1_fifo #(
       .Depth(WriteThroughDepth),
