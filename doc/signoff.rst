@@ -52,9 +52,9 @@ The targets outside CI took the following times.
    * - Target
      - Time
    * - ``make sweep``
-     - 3,926 s for its eight builds and 45 tests at seed 1, one build at a time with ``JOBS=2``,
-       on a machine that layout runs, synthesis and other testbench builds shared, and 566 s at
-       seed 2 on the same builds (see Parameter sweep)
+     - 4,902 s for its eight builds and 45 tests at seed 1, one build at a time with ``JOBS=3``,
+       on a machine that layout runs and other testbench builds shared, and 212 s at seed 2 on the
+       same builds (see Parameter sweep)
    * - ``make model``
      - 7 min 55 s with generation and compilation
    * - ``make synth``
@@ -752,18 +752,19 @@ wave slots also run ``random_mix_wide``, because ``random_mix`` sends from at mo
 entries that ``make test`` runs keep their lists there and take the added tests only in
 ``make sweep``.
 
-The run at seed 1 was ``make sweep SWEEP_PARALLEL=1 JOBS=2 SEED=1`` on the RTL before its last
-renames of registers and types in the L2 link, store path and MSHR file (a Yosys equivalence check
-of each of the three units found their logic unchanged) and on the testbench, whose reference model checks the age of the line behind every load and orders remote
-operations against workgroup atomics. It built the eight entries one at a time and ran their 45
-tests, and every test passed, ``epoch_age`` among them on each of the five entries that list it.
-The line-age check ran on 51,089 loads over the 45 tests. The run took 3,926 s on a machine that
-layout runs, synthesis and other testbench builds shared, with builds of 372 s to 603 s and no test
-longer than 166 s.
+The run at seed 1 was ``make sweep SWEEP_PARALLEL=1 JOBS=3 SEED=1`` on the RTL with the written
+bit of design review RR-16 and on the testbench whose reference model keeps its functions out of
+line. It built the eight entries one at a time and ran their 45 tests. 44 passed, and
+``small_e4/atomic_random_remote`` was stopped by the 600 s time-out with an empty log, while the
+machine ran out of memory under other builds and a layout run (the kernel stopped eight processes
+during the run). Four more runs of that test at seed 1 on the same testbench, one of them
+``make sweep SWEEP_ONLY=small_e4 SEED=1``, passed in 10 to 16 s, each with 13,019 cycles and every
+one of its 3,281 lane operations applied. The run took 4,902 s, with builds of 109 s to 155 s on
+the lightly loaded machine and up to 2,246 s while it was out of memory.
 
-The same command at ``SEED=2`` then ran the 45 tests again in 566 s, and all of them passed. Its
+The same command at ``SEED=2`` then ran the 45 tests again in 212 s, and all of them passed. Its
 builds took under 2 s each, because Verilator found the sources and options unchanged and kept the
-testbenches of the seed 1 run.
+testbenches of the seed 1 run. The line-age check ran on 51,521 loads at seed 2.
 
 .. list-table::
    :header-rows: 1
@@ -786,7 +787,7 @@ testbenches of the seed 1 run.
      - small build, EpochW = 4, Ways = 2, Mshrs = 4, Waves = 2
      - ``epoch_random``, ``random_mix``, ``epoch_wrap``, ``epoch_age``, ``atomic_random``,
        ``atomic_random_remote``
-     - pass at seeds 1 and 2
+     - pass at seeds 1 and 2, but ``atomic_random_remote`` timed out once at seed 1 (see above)
    * - ``large_e16``
      - large build, EpochW = 16, Ways = 16, Mshrs = 64, Waves = 64
      - ``epoch_random``, ``random_mix``, ``atomic_random``, ``atomic_random_remote``,

@@ -121,7 +121,7 @@ Each figure was printed by `make test` at seed 1, by the test named with it.
 | `make formal` | nine proofs pass, three of them bounded (`epoch_window_line` at depth 32, `epoch_release` at 18, `epoch_release_four_places` at 20). Since the written bit only `tag_holder` has run, and it passed |
 | `make mutants` | before the written bit: 27 of the 30 drawn faults killed, 2 proved equivalent with eqy and 1 with a SymbiYosys miter, none waived, and the 4 planted faults killed. Since then the five rows on changed files (M003, M011, M016, M024, P2) have run, all killed |
 | `make model` | the six runs of its last full run and the 3-bit epoch run added since found no error |
-| `make sweep` | 45 tests on the eight builds, all passed at seeds 1 and 2, with the reference model's line-age check and remote ordering (see the sign-off reference) |
+| `make sweep` | 45 tests on the eight builds: all passed at seed 2, and at seed 1 all but `small_e4/atomic_random_remote`, which timed out once while the machine was out of memory and passed in four reruns (see the sign-off reference) |
 | `make synth` | large build meets 2,222 ps before placement with +311.7 ps, every pair of units has at least 222 ps of setup slack (worst +311.7 ps) and no negative hold slack (worst +4.9 ps) |
 | `make pnr` | unit by unit, the atomic unit in four parts (see the sign-off reference); with the present constraints the register block, the epoch manager, the lane ALU and the entry control (reduced sizes) meet sign-off, and no other unit or part has |
 | `make gates-reset`, `make gates` | every checked output known after reset on the present netlists of the register block, the epoch manager and the entry control, and on six netlists of earlier runs; `smoke` passed on the present netlists of the register block and the epoch manager |
