@@ -156,9 +156,9 @@ The sign-off results (`doc/signoff.rst`) give each run with its parameters and w
   operand that leaves its words unchanged (xor 0, for example), for one carried inside the failed
   write, and then reports an atomic with no owner and a false release error. `atomic_written`
   draws random operands to stay clear of it.
-- The register reference does not settle which error is recorded when two pipeline errors, or two
-  link errors of different beats, are reported in one cycle, so `corner_err_pairs` accepts either
-  there.
+- When its delay model puts two errors from the same side of the block (two pipeline errors, or
+  link errors of two beats) in one cycle, `corner_err_pairs` cannot tell which of them the block
+  reports first, so it accepts either in `ERR_INFO` there.
 - A returning atomic that the L2 performed before its response was cut off stays in the L2's
   memory, although its wave is told that it was not performed. The block cannot tell whether an L2
   that broke the link protocol performed it.
