@@ -1119,6 +1119,16 @@ message and final line against the reference model, and each test adds the check
        the round. The wave of the failed write must see the error flag on its release and the
        other wave must not. The test prints the cycle at which each add was accepted, because
        the front side may hold it.
+   * - ``atomic_identity_behind_error``
+     - 64 rounds, each on a fresh line filled for two waves, in which a store or an in-place
+       workgroup add of one wave writes the line, in a quarter of the rounds followed by that
+       wave's release, and 0 to 5 cycles after its handshake a workgroup atomic of the other wave
+       follows whose operand leaves the written words unchanged: zero for add, or and xor, all
+       ones for and, and the written value for each minimum and maximum. The atomic covers word 0
+       and a few other words within the bytes of the write, at both widths, returning or not. The
+       L2 refuses the write in two rounds of three. The atomic must send a message of its own,
+       and the L2 must end with the atomic applied to the written words, or to the words from
+       before a refused write.
 
 ``refuse_on_request`` passed at seeds 1 to 3 on both builds. Over these runs the L2 refused 61
 to 81 messages in their request cycle (42 to 46 writes and 23 to 38 reductions on the large

@@ -590,6 +590,109 @@ task automatic test_write_inplace_error();
            rounds, local_rounds, u_ref.atomic_checks_held, u_ref.atomic_rechecks);
 endtask
 
+// Operands under which opcode amo leaves every element of value unchanged: zero for add, or and
+// xor, all ones for and, and the value itself for the minimum and maximum.
+function automatic line_data_t identity_operands(amo_e amo, line_data_t value);
+  case (amo)
+    AMO_ADD, AMO_OR, AMO_XOR: return '0;
+    AMO_AND: return '1;
+    default: return value;
+  endcase
+endfunction
+
+// A workgroup atomic on a line that a store or an in-place atomic of another wave wrote since its
+// fill, so it must go to the L2 behind that write. Its operand leaves the words as the write left
+// them, so the link data cannot tell it apart from an atomic carried inside the write. In two
+// rounds of three the L2 refuses the write.
+task automatic test_atomic_identity_behind_error();
+  int unsigned rounds = 64;
+  int unsigned refused = 0;
+  int unsigned returned = 0;
+  u_l2.set_random_latency(4, 40);
+  for (int unsigned round = 0; round < rounds; round++) begin
+    line_addr_t x = fresh_line();
+    int unsigned w = round % Waves;
+    int unsigned v = (round + 1) % Waves;
+    amo_e amo = amo_e'(round % 8);
+    bit ret = round[3];
+    bit wide = round[4];
+    bit by_atomic = round[5];
+    bit fail_write = round % 3 != 2;
+    bit release_first = $urandom_range(3, 0) == 0;
+    byte_mask_t mask = atomic_mask(wide, sparse_lanes() | 32'h1);
+    byte_mask_t write_mask = $urandom_range(1, 0) ? '1 : mask;
+    int unsigned sent_before = u_ref.atomic_msgs + u_ref.reduce_msgs;
+    int unsigned rel_before = u_ref.rel_done[v];
+    line_data_t original;
+    line_data_t written;
+    line_data_t held;
+    line_data_t operands;
+    int unsigned size = wide ? 8 : 4;
+    longint unsigned writer;
+    longint start;
+
+    void'(send_load(w, x));
+    void'(send_load(v, x));
+    wait_quiet();
+    original = u_l2.peek(x);
+    if (fail_write) begin
+      u_l2.set_error_kinds(8'(1 << LINK_WRITE));
+      u_l2.set_ack_error_rate(1000);
+    end
+
+    // the write, then the identity atomic behind it
+    if (by_atomic) begin
+      writer = send_atomic(v, x, write_mask == '1 ? atomic_mask(wide, '1) : mask, AMO_ADD, wide,
+                           1'b0, SCOPE_WG, random_line());
+    end else begin
+      writer = send_store(v, x, write_mask);
+    end
+    if (release_first) void'(send_release(v));
+    wait_accepted(writer);
+    @(negedge clk);
+    written = u_ref.model_line(x);
+    wait_cycles($urandom_range(5, 0));
+    operands = identity_operands(amo, written);
+    void'(send_atomic(w, x, mask, amo, wide, ret, SCOPE_WG, operands));
+    if (round % 3 == 0) void'(send_load(w, x));
+    void'(send_release(v));
+    void'(send_release(w));
+    start = u_ref.cycle;
+    while (u_ref.rel_done[v] == rel_before && u_ref.cycle - start < 2000) @(posedge clk);
+    wait_quiet();
+    u_l2.set_ack_error_rate(0);
+    u_l2.set_error_kinds('1);
+
+    // the atomic went to the L2 and worked on the write's bytes, or on those from before it
+    if (u_ref.atomic_msgs + u_ref.reduce_msgs == sent_before) begin
+      u_ref.fail($sformatf("round %0d: the atomic on line %h ran in place on a written copy", round,
+                           x));
+    end
+    held = u_l2.peek(x);
+    for (int unsigned e = 0; e < LineBytes / size; e++) begin
+      logic [63:0] base = u_ref.element_of(fail_write ? original : written, size, e);
+      logic [63:0] expected = u_ref.amo_apply(amo, wide, base, u_ref.element_of(operands, size, e));
+      if (size == 4) expected[63:32] = '0;
+      if (mask[size*e] && u_ref.element_of(held, size, e) != expected) begin
+        u_ref.fail($sformatf("round %0d: element %0d of line %h is %h at the L2, expected %h", round,
+                             e, x, u_ref.element_of(held, size, e), expected));
+        break;
+      end
+    end
+    if (fail_write) regs_clear_errors();
+    refused += fail_write;
+    returned += ret;
+
+    void'(send_load(w, x));
+    void'(send_load(v, x));
+    wait_quiet();
+  end
+  $display("%0d rounds, %0d with the write refused, %0d with a returning atomic", rounds, refused,
+           returned);
+  drain_all();
+endtask
+
 `TB_TEST("refuse_on_request", test_refuse_on_request())
 `TB_TEST("write_error_remote_wg", test_write_error_remote_wg())
 `TB_TEST("write_inplace_error", test_write_inplace_error())
+`TB_TEST("atomic_identity_behind_error", test_atomic_identity_behind_error())
