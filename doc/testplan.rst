@@ -1058,6 +1058,12 @@ test if that store is later performed or fails in another message. A load may re
 version that such a message may carry, and the error accounting of a release offered after the
 acknowledgement waits, in its wave's order, until every earlier such message has been named.
 
+A write message carries a workgroup atomic only as its first request, because an in-place atomic
+needs a line not written since its fill, and the read of that fill follows every earlier write of
+the line. The model therefore never lets a write message carry a workgroup atomic that a pending
+request of its line precedes, even one whose operand left its words unchanged, and such an atomic
+is matched to a reduction or atomic message of its own.
+
 Every failed message replays the pending atomics of its line, workgroup atomics included, on the
 values from before it, as the interface specification gives under Memory model. A failed write
 message that carries the result of an in-place atomic is matched against every copy that the

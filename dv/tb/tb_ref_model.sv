@@ -1204,12 +1204,12 @@ module tb_ref_model
     return -1;
   endfunction
 
-  // A returning workgroup atomic that left its element unchanged also fits the write message
-  // ahead of it, which then took it although the atomic missed and went to L2 in an ATOMIC of
-  // its own. When that ATOMIC is performed, it belongs to such an atomic: one of its class up to
-  // the message's bound, whose value the L2's operation leaves as it was, whose own message has
-  // not been seen and whose response has not returned. One that ran in place fits as well, so
-  // two candidates leave the owner open and fail the test.
+  // A returning workgroup atomic that left its element unchanged also fits a write message ahead
+  // of it where no pending request of its line preceded it, which then took it although the
+  // atomic went to L2 in an ATOMIC of its own. When that ATOMIC is performed, it belongs to such
+  // an atomic: one of its class up to the message's bound, whose value the L2's operation leaves
+  // as it was, whose own message has not been seen and whose response has not returned. One that
+  // ran in place fits as well, so two candidates leave the owner open and fail the test.
   function automatic bit taken_by_write(line_addr_t line, int unsigned size, int unsigned e,
                                         write_msg_t msg, logic [63:0] result,
                                         output owner_t owner);
@@ -1393,6 +1393,32 @@ module tb_ref_model
     return match;
   endfunction
 
+  // An in-place atomic needs a line that no store or in-place atomic has written since its fill,
+  // and the read of that fill follows every earlier write of the line. A write message therefore
+  // carries a workgroup atomic only as its first request. One that any pending request precedes
+  // went to the L2 in a message of its own behind this one, even when it left its bytes unchanged,
+  // so the cut is placed at it.
+  function automatic longint inplace_cut(line_addr_t line, longint cut);
+    /* verilator no_inline_task */
+    longint first = NoLimit;
+    for (int unsigned b = 0; b < LineBytes; b++) begin
+      longint k = key(line, b);
+      if (first_pending[k] < history[k].size() && history[k][first_pending[k]].seq < first) begin
+        first = history[k][first_pending[k]].seq;
+      end
+    end
+    for (int unsigned b = 0; b < LineBytes; b++) begin
+      longint k = key(line, b);
+      for (int i = first_pending[k]; i < history[k].size() && history[k][i].seq < cut; i++) begin
+        if (history[k][i].kind == VER_ATOMIC_WG && history[k][i].seq > first) begin
+          cut = history[k][i].seq;
+          break;
+        end
+      end
+    end
+    return cut;
+  endfunction
+
   // A write message carries a prefix of the line's pending requests. A request that the message
   // leaves out on one of its bytes is therefore left out on all of them, and so is every later
   // one. Without this cut a workgroup atomic that left a byte unchanged would be taken by the
@@ -1402,6 +1428,7 @@ module tb_ref_model
     /* verilator no_inline_task */
     longint cut = have_msg ? msg.bound + 1 : 64'h7fff_ffff_ffff_ffff;
     bit changed = 1;
+    longint inplace;
     while (changed) begin
       changed = 0;
       for (int unsigned b = 0; b < LineBytes; b++) begin
@@ -1416,6 +1443,11 @@ module tb_ref_model
           cut = history[k][next].seq;
           changed = 1;
         end
+      end
+      inplace = inplace_cut(line, cut);
+      if (inplace < cut) begin
+        cut = inplace;
+        changed = 1;
       end
     end
     return cut;
@@ -1624,9 +1656,10 @@ module tb_ref_model
     performed(v.seq);
   endfunction
 
-  // A workgroup atomic that left its element unchanged also fits the write message ahead of it,
-  // which then took it although the atomic missed and went to L2 in a message of its own. When
-  // that message fails, the atomic is taken back from the write and dies. Returns whether it did.
+  // A workgroup atomic that left its element unchanged also fits a write message ahead of it
+  // where no pending request of its line preceded it, which then took it although the atomic went
+  // to L2 in a message of its own. When that message fails, the atomic is taken back from the
+  // write and dies. Returns whether it did.
   function automatic bit take_back_from_write(line_addr_t line, int unsigned size, int unsigned e,
                                               write_msg_t msg, logic [63:0] sent,
                                               ref logic [5:0] died[longint]);
@@ -1725,6 +1758,7 @@ module tb_ref_model
     /* verilator no_inline_task */
     longint cut = msg.bound + 1;
     bit changed = 1;
+    longint inplace;
     while (changed) begin
       changed = 0;
       for (int unsigned b = 0; b < LineBytes; b++) begin
@@ -1744,6 +1778,11 @@ module tb_ref_model
           cut = history[k][next].seq;
           changed = 1;
         end
+      end
+      inplace = inplace_cut(line, cut);
+      if (inplace < cut) begin
+        cut = inplace;
+        changed = 1;
       end
     end
     return cut;
