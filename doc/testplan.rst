@@ -1151,9 +1151,8 @@ acknowledgement of a write to their words were applied to the failed bytes.
 store or an in-place atomic of another wave to the same line, in every fourth round behind the
 release that sends that write, with the write refused in odd rounds. The atomic must send a
 message of its own to the L2, and a returning one must see the write's bytes, or the value from
-before a refused write. Operands are random, because the reference model takes an atomic that
-leaves its words unchanged behind a refused write for one carried in that write. It passed at
-seeds 1 to 3 on both builds and fails on the design before RR-16 in its first round.
+before a refused write. In every third round the atomic adds or xors zero, and in the others its
+operands are random. It fails on the design before RR-16 in its first round.
 
 On the design before RR-16, ``write_inplace_error`` failed at seeds 1 to 3 on both builds. Every
 run stopped at the error acknowledgement of the first round, in cycle 100, where the returning add

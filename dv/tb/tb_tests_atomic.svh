@@ -1081,9 +1081,8 @@ endtask
 // A workgroup atomic on a resident line that a store or an in-place atomic of another wave wrote
 // since its fill, 0 to 5 cycles behind that write and in every fourth round behind the release
 // that sends it. It must go to the L2 behind that write, so a returning one sees its bytes. In
-// odd rounds the write fails, and the atomic must work on the value from before it. Operands are
-// random, because the reference model takes an atomic that leaves its words unchanged behind a
-// failed write for one carried in that write.
+// odd rounds the write fails, and the atomic must work on the value from before it. In every third
+// round the atomic adds or xors zero, so it leaves its words as the write left them.
 task automatic test_atomic_written();
   u_l2.set_random_latency(4, 40);
   for (int unsigned round = 0; round < 48; round++) begin
@@ -1117,7 +1116,7 @@ task automatic test_atomic_written();
     if (round % 4 == 3) void'(send_release(v));
     wait_cycles(gap);
     void'(send_atomic(w, x, mask, round[5] ? AMO_ADD : AMO_XOR, wide, ret, SCOPE_WG,
-                      random_line()));
+                      round % 3 == 1 ? '0 : random_line()));
     if (round % 3 == 0) void'(send_load(w, x));
     void'(send_release(v));
     void'(send_release(w));
