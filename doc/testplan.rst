@@ -1154,6 +1154,16 @@ message of its own to the L2, and a returning one must see the write's bytes, or
 before a refused write. In every third round the atomic adds or xors zero, and in the others its
 operands are random. It fails on the design before RR-16 in its first round.
 
+``atomic_identity_behind_error`` and ``atomic_written`` passed at seeds 1 to 3 on both builds, as
+did ``write_inplace_error``, ``write_error_remote_wg``, ``atomic_remote_wg``, ``atomic_random``,
+``atomic_random_remote`` and ``random_mix``. Before the model placed the cut of a write message at
+a workgroup atomic behind a pending request, ``atomic_identity_behind_error`` failed at seed 1 on
+both builds in its first round. There the atomic added zero behind a refused store, and the
+model took it for part of the refused ``LINK_WRITE`` and required its wave's release, which
+completed 28 cycles after the error acknowledgement (29 on the small build), to report the error.
+On the large build the atomic had sent a ``LINK_REDUCE`` of its own behind that write, which the
+L2 performed.
+
 On the design before RR-16, ``write_inplace_error`` failed at seeds 1 to 3 on both builds. Every
 run stopped at the error acknowledgement of the first round, in cycle 100, where the returning add
 of wave 0, accepted 55 cycles before it, had returned 0x11111111, the failed store's word, against
