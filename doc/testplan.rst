@@ -1101,6 +1101,12 @@ test if that store is later performed or fails in another message. A load may re
 version that such a message may carry, and the error accounting of a release offered after the
 acknowledgement waits, in its wave's order, until every earlier such message has been named.
 
+A write message carries a workgroup atomic only as its first request, because an in-place atomic
+needs a line not written since its fill, and the read of that fill follows every earlier write of
+the line. The model therefore never lets a write message carry a workgroup atomic that a pending
+request of its line precedes, even one whose operand left its words unchanged, and such an atomic
+is matched to a reduction or atomic message of its own.
+
 Every failed message replays the pending atomics of its line, workgroup atomics included, on the
 values from before it, as the interface specification gives under Memory model. A failed write
 message that carries the result of an in-place atomic is matched against every copy that the
@@ -1162,6 +1168,16 @@ message and final line against the reference model, and each test adds the check
        the round. The wave of the failed write must see the error flag on its release and the
        other wave must not. The test prints the cycle at which each add was accepted, because
        the front side may hold it.
+   * - ``atomic_identity_behind_error``
+     - 64 rounds, each on a fresh line filled for two waves, in which a store or an in-place
+       workgroup add of one wave writes the line, in a quarter of the rounds followed by that
+       wave's release, and 0 to 5 cycles after its handshake a workgroup atomic of the other wave
+       follows whose operand leaves the written words unchanged: zero for add, or and xor, all
+       ones for and, and the written value for each minimum and maximum. The atomic covers word 0
+       and a few other words within the bytes of the write, at both widths, returning or not. The
+       L2 refuses the write in two rounds of three. The atomic must send a message of its own,
+       and the L2 must end with the atomic applied to the written words, or to the words from
+       before a refused write.
 
 ``refuse_on_request`` passed at seeds 1 to 3 on both builds. Over these runs the L2 refused 61
 to 81 messages in their request cycle (42 to 46 writes and 23 to 38 reductions on the large
@@ -1178,9 +1194,18 @@ acknowledgement of a write to their words were applied to the failed bytes.
 store or an in-place atomic of another wave to the same line, in every fourth round behind the
 release that sends that write, with the write refused in odd rounds. The atomic must send a
 message of its own to the L2, and a returning one must see the write's bytes, or the value from
-before a refused write. Operands are random, because the reference model takes an atomic that
-leaves its words unchanged behind a refused write for one carried in that write. It passed at
-seeds 1 to 3 on both builds and fails on the design before RR-16 in its first round.
+before a refused write. In every third round the atomic adds or xors zero, and in the others its
+operands are random. It fails on the design before RR-16 in its first round.
+
+``atomic_identity_behind_error`` and ``atomic_written`` passed at seeds 1 to 3 on both builds, as
+did ``write_inplace_error``, ``write_error_remote_wg``, ``atomic_remote_wg``, ``atomic_random``,
+``atomic_random_remote`` and ``random_mix``. Before the model placed the cut of a write message at
+a workgroup atomic behind a pending request, ``atomic_identity_behind_error`` failed at seed 1 on
+both builds in its first round. There the atomic added zero behind a refused store, and the
+model took it for part of the refused ``LINK_WRITE`` and required its wave's release, which
+completed 28 cycles after the error acknowledgement (29 on the small build), to report the error.
+On the large build the atomic had sent a ``LINK_REDUCE`` of its own behind that write, which the
+L2 performed.
 
 On the design before RR-16, ``write_inplace_error`` failed at seeds 1 to 3 on both builds. Every
 run stopped at the error acknowledgement of the first round, in cycle 100, where the returning add
