@@ -152,13 +152,13 @@ The sign-off results (`doc/signoff.rst`) give each run with its parameters and w
 - `make gates` runs the synthesized netlist without delays, so it checks function and reset, not
   timing. `make gates-reset` cannot check the lane ALU and the combining entry data, which have no
   reset state or control output.
-- The reference model takes a workgroup atomic that goes to the L2 behind a refused write, with an
-  operand that leaves its words unchanged (xor 0, for example), for one carried inside the failed
-  write, and then reports an atomic with no owner and a false release error. `atomic_written`
-  draws random operands to stay clear of it.
 - When its delay model puts two errors from the same side of the block (two pipeline errors, or
   link errors of two beats) in one cycle, `corner_err_pairs` cannot tell which of them the block
   reports first, so it accepts either in `ERR_INFO` there.
+- The reference model places a workgroup atomic in a write message by ordering, but still matches
+  other messages by byte value. Lane operations that leave their words unchanged can make that
+  match ambiguous, for example several such reductions merged into one message behind a refused
+  one. No test sends these cases, and none has failed.
 - A returning atomic that the L2 performed before its response was cut off stays in the L2's
   memory, although its wave is told that it was not performed. The block cannot tell whether an L2
   that broke the link protocol performed it.
