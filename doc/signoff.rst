@@ -594,7 +594,7 @@ build's sizes.
      - all known (5)
      - passed
    * - ``al1_tag_pipe``
-     - 245 ps run with the earlier constraints
+     - run with the present constraints and the written bit
      - all known (21)
      - passed
    * - ``al1_epoch_mgr``
@@ -637,16 +637,17 @@ build's sizes.
      - not run
 
 The data banks and the L2 link have changed since the runs whose netlists are checked above, so
-their rows do not speak for the present RTL. The tag pipe has changed since its checked run (the
-written bit of design review RR-16). The RTL of the register block, the epoch manager, the MSHR
+their rows do not speak for the present RTL. The RTL of the register block, the epoch manager, the MSHR
 file and the return path has not changed since. The register block's netlist was made again by
 ``make pnr PNR_UNIT=al1_regs PNR_STOP=synth`` for ``make gates``, from the same RTL and
 configuration as its layout run. At seed 1 the register block's testbench also passed
 ``regs_access``, ``regs_counters``, ``regs_illegal`` and ``reset_short``, and the epoch manager's
 passed ``acquire_latency``, ``epoch_wrap``, ``epoch_wrap_full``, ``fill_before_acquire``,
 ``secondary_newer``, ``dr3_release``, ``sweep_slots``, ``epoch_random`` and ``reset_short``. A copy of that netlist with one bit of the
-current epoch tied to 0 failed ``smoke`` on an assertion of the tag pipe. The runs are without
-delays, so they check function and reset, not timing. The epoch manager's carried acquire epoch is a payload output, because it is
+current epoch tied to 0 failed ``smoke`` on an assertion of the tag pipe. The tag pipe's testbench also
+passed ``random_mix``, ``atomic_written``, ``write_inplace_error``, ``wc_inplace``,
+``atomic_random``, ``dr1_store_fill``, ``evict_race`` and ``reset_short`` at seed 1. The runs are
+without delays, so they check function and reset, not timing. The epoch manager's carried acquire epoch is a payload output, because it is
 read from the wave table at the T stage's wave, which the check leaves unknown. The testbench's
 reads of signals inside the units are left out of a gate-level build, which keeps none of them.
 

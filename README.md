@@ -124,7 +124,7 @@ Each figure was printed by `make test` at seed 1, by the test named with it.
 | `make sweep` | 45 tests on the eight builds: all passed at seed 2, and at seed 1 all but `small_e4/atomic_random_remote`, which timed out once while the machine was out of memory and passed in four reruns (see the sign-off reference) |
 | `make synth` | large build meets 2,222 ps before placement with +311.7 ps, every pair of units has at least 222 ps of setup slack (worst +311.7 ps) and no negative hold slack (worst +4.9 ps) |
 | `make pnr` | unit by unit, the atomic unit in four parts (see the sign-off reference); with the present constraints the register block, the epoch manager, the lane ALU and the entry control (reduced sizes) meet sign-off, and no other unit or part has |
-| `make gates-reset`, `make gates` | every checked output known after reset on the present netlists of the register block, the epoch manager and the entry control, and on six netlists of earlier runs; `smoke` passed on the present netlists of the register block and the epoch manager |
+| `make gates-reset`, `make gates` | every checked output known after reset on the present netlists of the register block, the epoch manager, the tag pipe and the entry control, and on six netlists of earlier runs; `smoke` passed on the present netlists of the register block, the epoch manager and the tag pipe |
 
 The sign-off results (`doc/signoff.rst`) give each run with its parameters and what was not run.
 
