@@ -2,9 +2,9 @@ Sign-off results
 ================
 
 Version 1.0 is not signed off. The large build meets 2,222 ps in ``make synth`` before placement,
-with at least 222 ps on every path between units, and ``make pnr`` has taken two units (the register
-block and the epoch manager) and two parts of the atomic unit (the lane ALU and the entry control
-at reduced sizes) to sign-off with the present constraints on their present RTL. The use-case figures that
+with at least 222 ps on every path between units, and ``make pnr`` has taken three units (the register
+block, the epoch manager and the tag pipe) and two parts of the atomic unit (the lane ALU and the
+entry control at reduced sizes) to sign-off with the present constraints on their present RTL. The use-case figures that
 ``make test`` measures are listed in the README with the test that measures each. Every figure
 below was printed by the make target named with it, at seed 1 where a seed applies. A run that a
 later run of the same target and parameters replaced has no row.
@@ -281,7 +281,9 @@ the same period, every path runs from port to port, and the latency cancels.
 
 Units place with a 2 um macro halo at 40% utilization and 0.60 placement density. The return path
 and the store path, which read a line across sixteen or more register files whose signal pins sit
-on one edge, take a 10 um horizontal and 4 um vertical halo at 30% utilization and 0.50 density.
+on one edge, take a 10 um horizontal and 4 um vertical halo at 30% utilization and 0.50 density,
+and so does the tag pipe, whose global routing ended with 33 overflows beside its eight macros on
+the narrower floorplan.
 The accumulate stage and the lane ALU, which carry whole lines in and out, have more ports than
 the edge of a die at 40% utilization takes at the default pin spacing of two tracks, so they are
 placed at 30% utilization with their pins one track apart.
@@ -330,7 +332,7 @@ it under.
    * - ``al1_tag_pipe``
      - large build
      - 20,167 (``make synth``)
-     - first run failed in global routing (see below), second run not made
+     - meets sign-off
    * - ``al1_mshr``
      - large build
      - 32,769 (``make synth``)
@@ -404,6 +406,14 @@ corner, and the tree is the range of arrivals at the register and macro clock pi
      - +740.8 / +43.6 ps
      - no clock
      - no clock
+   * - ``al1_tag_pipe``
+     - large build
+     - 24,966
+     - 5,435.9 um2
+     - +40.9 / +40.5 ps
+     - +730.2 / +12.0 ps
+     - 230.1 to 287.6 ps, 139.4 to 179.9 ps
+     - 250.1 ps, 149.9 ps
    * - ``al1_cmb_ctrl``
      - ``Waves 2 CmbEntries 4 WriteTags 32 LinkBytes 32``
      - 18,451
@@ -414,9 +424,11 @@ corner, and the tree is the range of arrivals at the register and macro clock pi
      - 162.3 ps, 93.0 ps
 
 The tag pipe's first run with the present constraints and the written bit of design review RR-16
-stopped in global routing with 33 overflows left on M3, M5 and M7 (GRT-0116), after hold repair
-at the clock tree had inserted 389 buffers. Its earlier runs routed with the same floorplan. No
-second run was made.
+stopped in global routing with 33 overflows left on M3, M5 and M7 (GRT-0116), on the floorplan of
+2 um halos at 40% utilization. The run in the table is on the wider floorplan of the return path.
+Its hold repair inserted 343 buffers at the clock tree and 32 after global routing. Its detailed
+router was stopped twice by the kernel for lack of memory while other builds shared the machine,
+and the third start, from global routing, finished in 32 minutes with a peak of about 11 GB.
 
 The fast corner's tree is about half the slow corner's, not two thirds, so a single latency figure
 taken from the slow corner would have held the fast corner's inputs to an edge about 60 to 70 ps

@@ -55,8 +55,9 @@ export CORE_MARGIN = 2
 # line across sixteen of them brings over 2,000 data pins to those edges. With a 2 um halo the
 # return path's detailed routing kept thousands of violations, so the two units built on sixteen
 # or more register files get a wide horizontal halo, a lower utilization and a lower placement
-# density.
-AL1_WIDE_MACRO_UNITS := al1_ret_path al1_store_path
+# density. The tag pipe takes the same floorplan, because with a 2 um halo its global routing
+# ended with 33 overflows on M3, M5 and M7 beside its eight macros.
+AL1_WIDE_MACRO_UNITS := al1_ret_path al1_store_path al1_tag_pipe
 ifneq ($(filter $(AL1_UNIT),$(AL1_WIDE_MACRO_UNITS)),)
 export MACRO_PLACE_HALO = 10 4
 export CORE_UTILIZATION = 30

@@ -8,7 +8,7 @@ miss was issued, a wave keeps the epoch of its last acquire, and a lookup hits o
 older than the wave's epoch, so an acquire costs a few cycles whatever the cache size.
 
 The design is version 1.0 (`ID` reads 0x414C3110), which is not yet released, because the layout
-flow has taken only two units and two parts of the atomic unit to sign-off with the present
+flow has taken only three units and two parts of the atomic unit to sign-off with the present
 constraints, and store streams miss the request rate (see Known issues).
 
 ```
@@ -123,21 +123,25 @@ Each figure was printed by `make test` at seed 1, by the test named with it.
 | `make model` | the six runs of its last full run and the 3-bit epoch run added since found no error |
 | `make sweep` | 45 tests on the eight builds: all passed at seed 2, and at seed 1 all but `small_e4/atomic_random_remote`, which timed out once while the machine was out of memory and passed in four reruns (see the sign-off reference) |
 | `make synth` | large build meets 2,222 ps before placement with +311.7 ps, every pair of units has at least 222 ps of setup slack (worst +311.7 ps) and no negative hold slack (worst +4.9 ps) |
-| `make pnr` | unit by unit, the atomic unit in four parts (see the sign-off reference); with the present constraints the register block, the epoch manager, the lane ALU and the entry control (reduced sizes) meet sign-off, and no other unit or part has |
+| `make pnr` | unit by unit, the atomic unit in four parts (see the sign-off reference); with the present constraints the register block, the epoch manager, the tag pipe, the lane ALU and the entry control (reduced sizes) meet sign-off, and no other unit or part has |
 | `make gates-reset`, `make gates` | every checked output known after reset on the present netlists of the register block, the epoch manager, the tag pipe and the entry control, and on six netlists of earlier runs; `smoke` passed on the present netlists of the register block, the epoch manager and the tag pipe |
 
 The sign-off results (`doc/signoff.rst`) give each run with its parameters and what was not run.
 
 ## Known issues
 
-- Not released, because only the register block, the epoch manager, the lane ALU and the atomic
-  unit's entry control (at reduced sizes) meet sign-off in layout with the present constraints,
-  which time every port against the unit's own tree at each corner with hold budgets that add up,
-  clock uncertainty, port loads and input drivers. The tag pipe's first run with them, on the RTL
-  with the written bit, stopped in global routing with 33 overflows, and its second run is owed.
-  The MSHR file, return path, data banks, store path, L2 link, accumulate stage and entry data
-  have no run with the present constraints. The runs with the earlier constraints are kept in the
+- Not released, because only the register block, the epoch manager, the tag pipe, the lane ALU
+  and the atomic unit's entry control (at reduced sizes) meet sign-off in layout with the present
+  constraints, which time every port against the unit's own tree at each corner with hold budgets
+  that add up, clock uncertainty, port loads and input drivers. The MSHR file, return path, data
+  banks, store path, L2 link, accumulate stage and entry data have no run with the present
+  constraints. The runs with the earlier constraints are kept in the
   sign-off reference.
+- A path between units is timed as a whole only by `make synth`, before placement and with ideal
+  clocks, because each unit's layout gives its ports 444 ps of the cycle outside. The hold budgets
+  of two neighbouring units add up only when the block's clock tree gives their reference pins
+  (the first register of each unit by name) the same arrival, within the 10 ps hold uncertainty.
+  No run checks either in the assembled block.
 - Store streams miss the request rate of the requirements (one access per cycle, taken as the
   hit-stream figures of 0.95 and 0.47). `store_stream` measures 0.500, 0.167, 0.125 and 0.125
   requests per cycle on the large build and 0.250, 0.125, 0.100 and 0.100 on the small one, and is
