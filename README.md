@@ -159,6 +159,13 @@ The sign-off results (`doc/signoff.rst`) give each run with its parameters and w
 - When its delay model puts two errors from the same side of the block (two pipeline errors, or
   link errors of two beats) in one cycle, `corner_err_pairs` cannot tell which of them the block
   reports first, so it accepts either in `ERR_INFO` there.
+- Once the write-through of an in-place workgroup atomic is performed, the reference model keeps
+  only its first choice of line copy, the one with every remote operation so far. A load that
+  read the atomic's result from a copy taken before a remote write, and is answered after that
+  write-through, then fails, when a later store merged into the same write hid the atomic's
+  bytes from the model. `small/atomic_random_remote_wg` meets this at seed 1 and is listed in
+  `dv/known_failing.txt`. It passed at seeds 1 to 6 with the testbench before the reset and
+  system-acknowledgement tests were added, whose random streams differ.
 - The reference model places a workgroup atomic in a write message by ordering, but still matches
   other messages by byte value. Lane operations that leave their words unchanged can make that
   match ambiguous, for example several such reductions merged into one message behind a refused
