@@ -14,8 +14,8 @@ Continuous integration
 
 ``.ci/run`` runs ``make lint test coverage elab formal mutants`` one target at a time and prints
 the time of each. The times below come from one run on a clean clone with an empty home folder, on
-an 8-core machine with 23 GiB of memory that two layout runs shared, with up to 25 GB of swap in
-use. The six targets took 2,272 s together, over the half hour aimed at.
+an 8-core machine with 23 GiB of memory that no other job shared. The six targets took 826 s
+together, within the half hour aimed at.
 
 .. list-table::
    :header-rows: 1
@@ -25,22 +25,23 @@ use. The six targets took 2,272 s together, over the half hour aimed at.
      - Time
      - Result in that run
    * - ``make lint``
-     - 13 s
+     - 7 s
      - passed
    * - ``make test``
-     - 1,276 s
-     - 200 tests, 199 passed, and ``large/write_error_remote_wg`` failed as a listed known issue
+     - 464 s
+     - 214 tests, 209 passed, and the five listed in ``dv/known_failing.txt`` failed as listed
+       (``store_stream`` and ``reset_pulse`` on both builds, ``small/atomic_random_remote_wg``)
    * - ``make coverage``
-     - 11 s
+     - 7 s
      - goals met (see Coverage)
    * - ``make elab``
-     - 15 s
+     - 6 s
      - passed
    * - ``make formal``
-     - 102 s
+     - 50 s
      - nine proofs passed (see Formal proofs)
    * - ``make mutants``
-     - 855 s
+     - 292 s
      - passed, 31 rows killed and 3 proved equivalent (see Mutants)
 
 The targets outside CI took the following times.
@@ -850,9 +851,8 @@ traffic on the large build, where it uses 16 of the 32 waves. The 64-wave entrie
 Coverage
 --------
 
-``make coverage`` ran on the data of the full ``make test`` at seed 1 of the ``.ci/run`` above,
-in which every test passed but ``large/write_error_remote_wg``, a listed known issue whose data
-the target leaves out. ``dv/coverage_waivers.txt`` is empty.
+``make coverage`` ran on the data of the full ``make test`` at seed 1 of the ``.ci/run`` above.
+The five listed known failures are left out of the data. ``dv/coverage_waivers.txt`` is empty.
 
 .. list-table::
    :header-rows: 1
@@ -863,19 +863,19 @@ the target leaves out. ``dv/coverage_waivers.txt`` is empty.
      - Total
      - Goal
    * - Lines of ``rtl/``
-     - 1,995
-     - 2,002 (99.65%)
+     - 2,002
+     - 2,009 (99.65%)
      - 90%
    * - Branches of ``rtl/``
-     - 719
-     - 726 (99.04%)
+     - 723
+     - 730 (99.04%)
      - 90%
    * - Cover points of the test plan
-     - 89
-     - 89
+     - 91
+     - 91
      - every one
 
-The cover point ``cov_dr4_wc_data_pending`` of design review DR-4 was hit 94 times in that run.
+The cover point ``cov_dr4_wc_data_pending`` of design review DR-4 was hit 58 times in that run.
 
 Formal proofs
 -------------

@@ -116,10 +116,10 @@ Each figure was printed by `make test` at seed 1, by the test named with it.
 
 | Target | State of the design |
 | --- | --- |
-| `make test` | 212 tests, with `store_stream` and `reset_pulse` listed as known failures on both builds. No full run of the present lists has finished. The new and changed tests other than `reset_pulse` passed in runs of their own, listed in the test plan, and the last full run, on 200 tests before the written bit, passed all but one listed known issue |
-| `make coverage` | before the written bit: lines 99.65% (1,995 of 2,002), branches 99.04% (719 of 726), 89 of 89 cover points (goals 90%, 90%, every one). Not run since, so the new cover point `cov_rr16_written_atomic_out` is not yet measured |
-| `make formal` | nine proofs pass, three of them bounded (`epoch_window_line` at depth 32, `epoch_release` at 18, `epoch_release_four_places` at 20). Since the written bit only `tag_holder` has run, and it passed |
-| `make mutants` | before the written bit: 27 of the 30 drawn faults killed, 2 proved equivalent with eqy and 1 with a SymbiYosys miter, none waived, and the 4 planted faults killed. Since then the five rows on changed files (M003, M011, M016, M024, P2) have run, all killed |
+| `make test` | 214 tests at seed 1: 209 passed, and the five listed in `dv/known_failing.txt` failed (`store_stream` and `reset_pulse` on both builds, `small/atomic_random_remote_wg`) |
+| `make coverage` | lines 99.65% (2,002 of 2,009), branches 99.04% (723 of 730), 91 of 91 cover points (goals 90%, 90%, every one) |
+| `make formal` | nine proofs pass, three of them bounded (`epoch_window_line` at depth 32, `epoch_release` at 18, `epoch_release_four_places` at 20) |
+| `make mutants` | 27 of the 30 drawn faults killed, 2 proved equivalent with eqy and 1 with a SymbiYosys miter, none waived, and the 4 planted faults killed |
 | `make model` | the six runs of its last full run and the 3-bit epoch run added since found no error |
 | `make sweep` | 45 tests on the eight builds: all passed at seed 2, and at seed 1 all but `small_e4/atomic_random_remote`, which timed out once while the machine was out of memory and passed in four reruns (see the sign-off reference) |
 | `make synth` | large build meets 2,222 ps before placement with +311.7 ps, every pair of units has at least 222 ps of setup slack (worst +311.7 ps) and no negative hold slack (worst +4.9 ps) |
@@ -201,9 +201,8 @@ The sign-off results (`doc/signoff.rst`) give each run with its parameters and w
   was not confirmed further. `reset_pulse`
   is listed in `dv/known_failing.txt` for this, and with the simulator's error limit raised every
   check of its testbench passes.
-- `.ci/run` took 2,272 s on a machine that two layout runs shared, over the half hour aimed at. It
-  has not finished on the present tree, whose testbench builds took over an hour while other
-  builds shared the machine.
+- `.ci/run` took 826 s on an otherwise idle machine, within the half hour aimed at, but its
+  testbench builds slow down many times over when other builds share the machine.
 - No sweep test wraps a 12-bit or 16-bit epoch counter, because `epoch_wrap_full` takes about 10
   minutes at 12 bits and was left out of the lists. It has run once, on the testbench from before
   the line-age check.
