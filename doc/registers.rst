@@ -338,8 +338,9 @@ changes by at most one per cycle, except ``CNT_LANES``, which adds the lane oper
 an open reduction entry in that cycle, counting a word for a 32-bit and a pair for a 64-bit
 operation. The operation that opens an entry is not counted. An event is added one cycle after the
 cycle that reports it, so a read returns the count of the events reported before the cycle ahead of
-its access phase. ``CNT_LANES`` and ``CNT_REDUCE`` lag the other counters by one cycle, and a
-reduction message is reported in the cycle after it is on the request channel.
+its access phase. A reduction message is reported in the cycle after it is on the request channel,
+and a merge into an open reduction entry in the cycle after it is made. This one cycle is the whole
+lag of ``CNT_REDUCE`` and ``CNT_LANES`` behind the other counters.
 
 ``CNT_HIT`` and ``CNT_MISS`` count legal loads only, so an illegal load is neither a hit nor a
 miss. ``CNT_MERGE`` counts misses that joined an open MSHR, and every other miss sends a read.
